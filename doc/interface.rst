@@ -345,9 +345,22 @@ consecutive cycles from the frame start, and ``m_code_valid`` is low for the
 rest of F(e).
 
 When a frame starts, the oldest complete information frame is encoded. If no
-complete information frame is held, a fill frame is sent: all information bits
-zero and the complemented alignment word. Every frame, fill or data, carries a
-control word and counts in a countdown.
+complete information frame is held, a fill frame is sent. It carries the
+complemented alignment word, and its information bits are the next 24Z bits of
+the fill sequence below. Every frame, fill or data, carries a control word and
+counts in a countdown.
+
+Fill sequence
+~~~~~~~~~~~~~
+
+The information bits of fill frames come from the LFSR x^23 + x^18 + 1. Its
+23-bit state t is loaded with 0x7FFFFF by reset and by nothing else. For each
+information bit of a fill frame, in the order of the information bits, the
+output is ``q = t[22] ^ t[17]`` and the state moves to ``t = {t[21:0], q}``, so
+information bit n of the fill frame is q. The state runs on from one fill frame
+to the next and does not move during data frames, so an idle link never sends
+the same fill payload twice in a row. The first information beat of the first
+fill frame after reset is 0x07C03FF0007C0000.
 
 An information frame whose last beat is accepted in cycle t is sent in the
 first frame whose first line beat is in cycle t + 200 or later. The first line
@@ -449,8 +462,16 @@ its own: COUNTDOWN falls by one while above 0, and CURRENT takes NEXT after a
 frame with COUNTDOWN 0.
 
 A frame is confirmed when its control word is valid and its CURRENT equals the
-expected rate. A confirmed frame's control word is accepted, and the frame
-ends after N(CURRENT) beats.
+expected rate. A confirmed frame's control word is accepted, and in CHECK the
+frame ends after N(CURRENT) beats. In LOCKED a confirmed frame ends after
+N(CURRENT) beats when a good alignment word (or complement) follows there.
+When none does, its length is settled as for an unconfirmed frame below, with
+the same second buffer from N(CURRENT) until the decision: it ends at the first
+of the nine lengths after which a good alignment word is found, and after
+N(CURRENT) when none is found, in which case the header there counts as
+missed. Its control word stays accepted. This closes the case of a frame whose
+word falsely passes CRC with the expected rate after every announcement of a
+change was lost.
 
 Any other frame is unconfirmed: its control word failed, or it is valid but
 carries an unexpected CURRENT. An unconfirmed frame in LOCKED ends at the
