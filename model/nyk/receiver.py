@@ -54,6 +54,7 @@ class Frame:
     control: dict = None  # accepted control word, None when it failed
     expected_rate: int = -1
     confirmed: bool = False
+    length_searched: bool = False  # confirmed, but no alignment word at N(CURRENT)
     stamp: int = -1       # cycle of the last LLR
     decided_cycle: int = -1   # earliest cycle at which the outcome is known
     latest_cycle: int = -1    # cycle by which all nine lengths have been seen
@@ -182,9 +183,10 @@ class _RateState:
 
 
 class _Receiver:
-    def __init__(self, llr_trace, lift, threshold):
+    def __init__(self, llr_trace, lift, threshold, end_check=False):
         self.stream = _Stream(llr_trace, lift, threshold)
         self.lift = lift
+        self.end_check = end_check
         self.out = Transactions(lift=lift)
         self.counts = {
             "frames_received": 0,
@@ -268,6 +270,28 @@ class _Receiver:
         self.write_columns(frame, 36, decided_bit + 1)
         self.out.transactions.append({"kind": "abort", "frame": frame.index, "reason": reason,
                                       "cycle": frame.decided_cycle})
+
+    # LENGTH OF A FRAME WITHOUT AN ALIGNMENT WORD AT ITS EXPECTED END
+    def search_length(self, position, expected):
+        """Rate and decision bit by the nine-length rule, (None, None) while undecided."""
+        stream = self.stream
+        for length_rate in range(RATE_MAX + 1):
+            candidate = position + frame_bits(length_rate, self.lift)
+            if not stream.has(candidate, ALIGN_BITS):
+                return None, None
+            if stream.good(candidate):
+                return length_rate, candidate + ALIGN_BITS - 1
+        return expected, position + frame_bits(RATE_MAX, self.lift) + ALIGN_BITS - 1
+
+    def latest_bit(self, position, expected, decided):
+        spread = frame_bits(RATE_MAX, self.lift) - frame_bits(0, self.lift)
+        return max(decided, position + frame_bits(expected, self.lift) + spread + ALIGN_BITS - 1)
+
+    def speculate(self, position, expected, rate, decided, latest):
+        speculative_start = position + frame_bits(expected, self.lift)
+        if rate != expected and decided >= speculative_start:
+            speculative = self.start_frame(speculative_start)
+            self.abort(speculative, "speculative", decided, latest)
 
     # STATE MACHINE
     def run(self):
@@ -354,9 +378,31 @@ class _Receiver:
                     break
                 frame.control = control
                 self.accept(control, position + HEADER_BITS - 1)
-                self.close(frame, expected, end - 1, end - 1)
-                previous_decided = previous_latest = end - 1
-                position = end
+                if not self.end_check:
+                    self.close(frame, expected, end - 1, end - 1)
+                    previous_decided = previous_latest = end - 1
+                    position = end
+                    continue
+                if not stream.has(end, ALIGN_BITS):
+                    frame.outcome = "open"
+                    break
+                if stream.good(end):
+                    self.close(frame, expected, end + ALIGN_BITS - 1, end + ALIGN_BITS - 1)
+                    previous_decided = previous_latest = end + ALIGN_BITS - 1
+                    position = end
+                    continue
+                # No alignment word at N(CURRENT): the length is settled by the
+                # nine-length rule and the accepted word stays accepted.
+                rate, decided = self.search_length(position, expected)
+                if rate is None:
+                    frame.outcome = "open"
+                    break
+                frame.length_searched = True
+                latest = self.latest_bit(position, expected, decided)
+                self.speculate(position, expected, rate, decided, latest)
+                self.close(frame, rate, decided, latest)
+                previous_decided, previous_latest = decided, latest
+                position += frame_bits(rate, self.lift)
                 continue
 
             # Unconfirmed: first of the nine lengths with a good alignment word
@@ -405,7 +451,7 @@ class _Receiver:
         return self.out
 
 
-def frames(llr_trace, lift, hunt_threshold=6):
+def frames(llr_trace, lift, hunt_threshold=6, end_check=False):
     """Buffer-level transactions and counted events of an LLR trace.
 
     llr_trace holds (cycle, lanes) for every valid beat, lanes being 16 LLRs
@@ -413,21 +459,23 @@ def frames(llr_trace, lift, hunt_threshold=6):
     aborted), the fill_start, col, close and abort transactions in cycle
     order, the events and the counters.
     """
-    return _Receiver(llr_trace, lift, hunt_threshold).run()
+    return _Receiver(llr_trace, lift, hunt_threshold, end_check).run()
 
 
-def predict(llr_trace, lift, hunt_threshold=6, early_stop=True):
+def predict(llr_trace, lift, hunt_threshold=6, early_stop=True, end_check=False):
     """Every closed frame, decoded, in stamp order.
 
     Fill frames are listed with fill set and delivered clear, because they
     are decoded and checked but leave no beat on m_info. A frame is marked
     unconfirmed when its length was decided by the next alignment word.
+    With end_check a confirmed frame in LOCKED also needs a good alignment
+    word at N(CURRENT), and its length is otherwise settled the same way.
     """
     from nyk import code, decoder
 
     table = code.CodeTable(lift=lift)
     result = []
-    for frame in frames(llr_trace, lift, hunt_threshold).closed():
+    for frame in frames(llr_trace, lift, hunt_threshold, end_check).closed():
         e = frame.rate
         llr = frame.columns.reshape(-1).astype(np.int64)
         decoded = decoder.decode_fixed(table, llr, e, early_stop=early_stop, max_iterations=8)
@@ -442,6 +490,6 @@ def predict(llr_trace, lift, hunt_threshold=6, early_stop=True):
             "uncorrectable": bool(decoded.uncorrectable),
             "corrected": int(decoded.corrected),
             "checked": int(decoded.checked),
-            "unconfirmed": not frame.confirmed,
+            "unconfirmed": not frame.confirmed or frame.length_searched,
         })
     return result

@@ -262,6 +262,33 @@ def test_unexpected_rate_resolved_each_side():
         # The frame after the longer one also ends late, against its expected rate
         equal([f.outcome for f in result.aborted()], ["speculative"])
 
+def forged_old_rate(end_check):
+    # Every announcement of 8 to 0 lost, then the first 6/7 frame claims 2/3
+    rates = [8] * 7 + [0] * 7
+    words = rate_plan(rates)
+    words[7] = header.control_word(8, 8, 0, 8)
+    line = Line(TABLE, rates, words=words, seed=81)
+    for k in range(3, 7):
+        line.fail_control(k)
+    trace = line.trace()
+    return line, trace, receiver.frames(trace, LIFT, end_check=end_check)
+
+def test_forged_old_rate_with_end_check():
+    line, trace, result = forged_old_rate(True)
+    closed = result.closed()
+    # The last frame has no alignment word after it and stays open
+    equal(closed_indices(line, result), list(range(2, 13)))
+    for frame, k in zip(closed, range(2, 13)):
+        check_frame(line, trace, frame, k)
+    equal(result.counts["cw_failed"], 4)
+    equal(result.counts["headers_missed"], 0)
+    equal(closed[5].length_searched, True)
+
+def test_forged_old_rate_without_end_check():
+    line, trace, result = forged_old_rate(False)
+    frame = next(f for f in result.closed() if f.start == line.starts[7])
+    equal(frame.rate, 8)
+
 def test_unconfirmed_without_next_header():
     line = Line(TABLE, [7] * 10)
     line.fail_control(4)
