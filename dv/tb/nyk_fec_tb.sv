@@ -161,6 +161,8 @@ module nyk_fec_tb #(
     drive_llr(1'b1, lanes);
   endtask
 
+  int peer_previous_rate = 8;
+
   function automatic void corrupt_header(nyk_frame frame);
     int position;
     if (frame.mode == "cw_bad") begin
@@ -174,6 +176,14 @@ module nyk_fec_tb #(
       for (int k = 0; k < 12; k++) begin
         position = 5 * k + peer.rng.below(5);
         frame.beats[position/16][position%16] ^= 1'b1;
+      end
+    end else if (frame.mode == "cw_old") begin
+      // both copies carry a valid word that claims the previous frame's rate, no change pending
+      bit [31:0] word;
+      word = control_word(peer_previous_rate, peer_previous_rate, 0, frame.request);
+      for (int j = 0; j < 32; j++) begin
+        frame.beats[4+j/16][j%16] = word[j];
+        frame.beats[6+j/16][j%16] = word[j];
       end
     end
   endfunction
@@ -233,6 +243,7 @@ module nyk_fec_tb #(
         drive_llr(1'b1, lanes);
       end
       last = start + beats - 1;
+      peer_previous_rate = frame.rate;
     end
     drive_llr(1'b0, lanes);
     peer_last_cycle = last;
