@@ -220,11 +220,13 @@ def check_receive(run, segment, report, summary):
     last = last_global - base
     llr_trace = [(int(r[1]), [int(v) for v in r[2:18]]) for r in run["llr"][segment]]
     threshold, early_stop = segment_settings(run, segment, report)
-    predicted = receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=early_stop)
+    end_check = run["case"].get("confirmed_end_check", False)
+    predicted = receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=early_stop,
+                                 end_check=end_check)
     delivered = [p for p in predicted if not p["fill"]]
     due = [p for p in delivered if p["release"] <= last]
     got = info_frames_out(run["minfo"][segment], lift, report, segment, last)
-    transactions = receiver.frames(llr_trace, lift, hunt_threshold=threshold)
+    transactions = receiver.frames(llr_trace, lift, hunt_threshold=threshold, end_check=end_check)
     columns = {f.stamp: f.columns for f in transactions.closed()}
     table = code.CodeTable(lift=lift)
 
@@ -505,6 +507,215 @@ def check_transmit(run, segment, report, summary, shifts, events):
     return frames
 
 
+# RELEASE LATENCY
+def check_latency(run, segment, predicted, info_out, report, summary):
+    """Latency of every delivered frame from its last LLR, by rate.
+
+    The stamp is that of the received frame (as the receive model cuts the
+    line) whose latency lies nearest L(e). It is unique because frames are
+    at least 456 cycles apart and L(e) spans 256.
+    """
+    ends = [p["stamp"] for p in predicted if not p["fill"]]
+    seen = summary.setdefault("latency_by_rate", {})
+    for frame in info_out:
+        rate = frame["user"] & 15
+        if rate > 8:
+            report.fail(f"seg {segment}: frame ending at {frame['last']} carries rate {rate}")
+            continue
+        if not ends:
+            report.fail(f"seg {segment}: frame ending at {frame['last']} has no line frame")
+            continue
+        stamp = min(ends, key=lambda end: abs(frame["last"] - end - latency(rate)))
+        measured = frame["last"] - stamp
+        if abs(measured - latency(rate)) > frame_period(0) // 2:
+            report.fail(f"seg {segment}: frame ending at {frame['last']} matches no line frame "
+                        f"at rate {rate}")
+            continue
+        values = seen.setdefault(str(rate), [])
+        if measured not in values:
+            values.append(measured)
+            values.sort()
+        if measured != latency(rate):
+            report.fail(f"seg {segment}: frame at rate {rate} ending at {frame['last']} released "
+                        f"{measured} cycles after its last LLR, L({rate}) is {latency(rate)}")
+
+
+# DECODE COMPLETION AGAINST THE SCHEDULE MODEL
+TIME_MASK = 0xFFFF
+# Latest close after the stamp at full size (an undecided length)
+CLOSE_LIMIT = 160
+
+
+def decode_records(run, segment, report):
+    """Frames seen at the borders of the frame buffers: close, DECODE entry, done."""
+    rows = [r for r in read_rows(os.path.join(run["dir"], "decode.trc")) if int(r[1]) == segment]
+    frames = []
+    open_by_buffer = {}
+    events = {"active": [], "dropped": [], "stopped": [], "deadline": []}
+    for row in rows:
+        kind, cycle, now = row[0], int(row[2]), int(row[3])
+        if kind == "close":
+            buffer, rate, fill, stamp = int(row[4]), int(row[5]), int(row[6]) != 0, int(row[7])
+            frame = {"buffer": buffer, "rate": rate, "fill": fill, "close": cycle,
+                     "stamp": cycle - ((now - stamp) & TIME_MASK), "start": None, "done": None,
+                     "stopped": False}
+            frame["deadline"] = frame["stamp"] + latency(rate) - STOP_LEAD
+            frames.append(frame)
+            open_by_buffer[buffer] = frame
+        elif kind == "start":
+            frame = open_by_buffer.get(int(row[4]))
+            if frame is None or frame["start"] is not None:
+                report.fail(f"seg {segment}: buffer {row[4]} enters DECODE at {cycle} without a close")
+            else:
+                frame["start"] = cycle
+        elif kind == "done":
+            frame = open_by_buffer.pop(int(row[4]), None)
+            if frame is None:
+                report.fail(f"seg {segment}: decode_done at {cycle} for buffer {row[4]} not in DECODE")
+            else:
+                frame["done"] = cycle
+                frame["stopped"] = int(row[5]) != 0
+        elif kind in events:
+            events[kind].append((cycle, [int(v) for v in row[4:]]))
+    return frames, events
+
+
+def check_decode_slack(run, segment, predicted, report, summary):
+    """Every decoded frame's decode_done against its deadline and the schedule model's slack."""
+    import schedule
+
+    path = os.path.join(run["dir"], "decode.trc")
+    if not os.path.exists(path) or not read_rows(path):
+        report.fail("no decode trace from the frame buffer probe, slack not checked")
+        return
+    lift = run["lift"]
+    _, last_global = segment_span(run, segment)
+    last = last_global - run["segments"][segment]
+    frames, events = decode_records(run, segment, report)
+    model_by_stamp = {p["stamp"]: p for p in predicted}
+
+    # FRAMES AGAINST THE RECEIVE MODEL
+    for frame in frames:
+        want = model_by_stamp.get(frame["stamp"])
+        if want is None:
+            report.fail(f"seg {segment}: frame closed at {frame['close']} with stamp "
+                        f"{frame['stamp']} is not in the model")
+            continue
+        if (want["rate"], want["fill"]) != (frame["rate"], frame["fill"]):
+            report.fail(f"seg {segment}: frame with stamp {frame['stamp']} closed at rate "
+                        f"{frame['rate']} fill {int(frame['fill'])}, model {want['rate']} "
+                        f"{int(want['fill'])}")
+        frame["model"] = want
+        if lift >= FULL_LIFT and frame["close"] - frame["stamp"] > CLOSE_LIMIT:
+            report.fail(f"seg {segment}: frame with stamp {frame['stamp']} closed "
+                        f"{frame['close'] - frame['stamp']} cycles after its stamp")
+    closed = {f["stamp"] for f in frames}
+    for want in predicted:
+        if want["stamp"] + CLOSE_LIMIT + 64 < last and want["stamp"] not in closed:
+            report.fail(f"seg {segment}: model frame with stamp {want['stamp']} never closed")
+    for cycle, _ in events["dropped"]:
+        report.fail(f"seg {segment}: frame dropped at {cycle}")
+    for frame in frames:
+        if frame["done"] is None:
+            if frame["deadline"] < last and frame.get("model"):
+                report.fail(f"seg {segment}: frame with stamp {frame['stamp']} has no decode_done")
+            continue
+        if frame["done"] > frame["deadline"] + 8:
+            report.fail(f"seg {segment}: frame with stamp {frame['stamp']} done at {frame['done']}, "
+                        f"after its deadline {frame['deadline']}")
+        if frame["stopped"] and lift >= FULL_LIFT:
+            report.fail(f"seg {segment}: frame with stamp {frame['stamp']} stopped at its deadline")
+    deadlines = {f["deadline"] for f in frames}
+    for cycle, values in events["deadline"]:
+        if cycle not in deadlines:
+            report.fail(f"seg {segment}: decode_deadline of buffer {values[0]} at {cycle} is at "
+                        "no frame's R - 200")
+    if lift >= FULL_LIFT:
+        for cycle, _ in events["stopped"]:
+            report.fail(f"seg {segment}: frame stopped event at {cycle}")
+
+    # SCHEDULE MODEL ON THE SAME TRAFFIC
+    table = schedule.CodeTable(path=os.path.join(ROOT, "model", "code_table.txt"))
+    decoded = [f for f in frames if f.get("model")]
+    decoded.sort(key=lambda f: f["stamp"])
+    jobs = []
+    for index, frame in enumerate(decoded):
+        want = frame["model"]
+        iterations = want["iterations"]
+        converge = iterations if iterations < schedule.ITERATIONS else None
+        entry = schedule.ENTRY_DELAY
+        if frame["start"] is not None:
+            entry = max(entry, frame["start"] - frame["stamp"])
+        jobs.append(schedule.Frame(index, frame["rate"], frame["stamp"], converge, entry))
+    sim = schedule.Scheduler(table, jobs).run()
+    compared = []
+    for frame, job in zip(decoded, jobs):
+        if frame["done"] is None:
+            continue
+        rtl = frame["deadline"] - frame["done"]
+        if job.converge is None:
+            model = job.slack()
+            if model is None:
+                report.fail(f"seg {segment}: the schedule model cannot finish the frame with "
+                            f"stamp {frame['stamp']} in eight iterations")
+                continue
+            compared.append((rtl, model, frame["stamp"], frame["rate"]))
+            if rtl < model:
+                report.fail(f"seg {segment}: frame with stamp {frame['stamp']} (rate "
+                            f"{frame['rate']}) done {rtl} cycles before its deadline, the schedule "
+                            f"model leaves {model}")
+    if sim.hazards:
+        report.fail(f"seg {segment}: the schedule model reports {len(sim.hazards)} early reads")
+
+    # FRAMES IN DECODE
+    windows = []
+    for frame in frames:
+        windows += [(frame["close"] + 1, 1), (frame["deadline"], -1)]
+    level = peak = 0
+    for _, step in sorted(windows):
+        level += step
+        peak = max(peak, level)
+    active = max((values[0] for _, values in events["active"]), default=0)
+
+    def active_at(cycle):
+        level = 0
+        for when, values in events["active"]:
+            if when <= cycle:
+                level = values[0]
+        return level
+
+    base = run["segments"][segment]
+    # Frames in DECODE from the slipped frame's start until its header is due
+    slips = [max(active_at(cycle) for cycle in range(p["start"] - base, p["start"] - base + 32))
+             for p in run["peer"] if p["mode"] == "slip"]
+    if slips:
+        summary["active_at_slip"] = min(summary.get("active_at_slip", 1 << 30), min(slips))
+
+    summary["slack_frames"] = summary.get("slack_frames", 0) + len(compared)
+    if compared:
+        rtl_min = min(compared)
+        model_min = min(compared, key=lambda c: c[1])
+        margin_min = min(compared, key=lambda c: c[0] - c[1])
+        summary["rtl_slack_min"] = min(summary.get("rtl_slack_min", rtl_min[0]), rtl_min[0])
+        summary["model_slack_min"] = min(summary.get("model_slack_min", model_min[1]),
+                                         model_min[1])
+        summary["slack_margin_min"] = min(summary.get("slack_margin_min", 1 << 30),
+                                          margin_min[0] - margin_min[1])
+        by_rate = summary.setdefault("slack_by_rate", {})
+        for rtl, model, _, rate in compared:
+            low = by_rate.get(str(rate), [rtl, model])
+            by_rate[str(rate)] = [min(low[0], rtl), min(low[1], model)]
+    summary["decode_active_peak"] = max(summary.get("decode_active_peak", 0), active)
+    summary["decode_windows_peak"] = max(summary.get("decode_windows_peak", 0), peak)
+    summary["model_in_decode_peak"] = max(summary.get("model_in_decode_peak", 0),
+                                          sim.peak_in_decode())
+    entries = [f["start"] - f["stamp"] for f in frames if f["start"] is not None]
+    if entries:
+        summary["decode_entry_max"] = max(summary.get("decode_entry_max", 0), max(entries))
+    summary["frames_stopped_seen"] = summary.get("frames_stopped_seen", 0) + sum(
+        1 for f in frames if f["stopped"])
+
+
 # COUNTERS
 COUNTERS = {
     0x100: "frames_received", 0x104: "frames_delivered", 0x108: "frames_uncorrectable",
@@ -717,6 +928,9 @@ def main():
         check_counters(run, segment, events, report, summary)
         check_status(run, segment, transactions, line_frames, report, summary)
         check_irq(run, segment, transactions, events, report, summary)
+        check_latency(run, segment, predicted, info_out, report, summary)
+        if run["case"].get("schedule_slack"):
+            check_decode_slack(run, segment, predicted, report, summary)
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)
