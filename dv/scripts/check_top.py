@@ -542,6 +542,7 @@ def check_latency(run, segment, predicted, info_out, report, summary):
 
 # DECODE COMPLETION AGAINST THE SCHEDULE MODEL
 TIME_MASK = 0xFFFF
+CHECK_LEAD = 170
 # Latest close after the stamp at full size (an undecided length)
 CLOSE_LIMIT = 160
 
@@ -620,7 +621,9 @@ def check_decode_slack(run, segment, predicted, report, summary):
             if frame["deadline"] < last and frame.get("model"):
                 report.fail(f"seg {segment}: frame with stamp {frame['stamp']} has no decode_done")
             continue
-        if frame["done"] > frame["deadline"] + 8:
+        # A stopped frame completes its issued rows, which land before R - 170
+        latest = frame["deadline"] + (STOP_LEAD - CHECK_LEAD if frame["stopped"] else 0)
+        if frame["done"] > latest:
             report.fail(f"seg {segment}: frame with stamp {frame['stamp']} done at {frame['done']}, "
                         f"after its deadline {frame['deadline']}")
         if frame["stopped"] and lift >= FULL_LIFT:
