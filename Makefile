@@ -9,7 +9,7 @@ PYTHON     ?= python3
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model accuracy synth mutants clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth mutants clean
 
 all: lint elab test
 
@@ -34,6 +34,11 @@ lint-slang:
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# LINE AND BRANCH COVERAGE OF THE RTL
+coverage:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --coverage $(BUILD_DIR)/coverage/data
+	$(PYTHON) dv/scripts/coverage_report.py --data $(BUILD_DIR)/coverage/data
 
 # ELABORATION CHECK BY SYNTHESIS
 elab:

@@ -3,11 +3,13 @@
 import argparse
 import glob
 import os
+import shutil
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+VERILATOR_BENCHES = ("dv/scripts/run_top.py", "dv/unit/run_unit.py", "dv/unit/enc/run.py")
 
 
 def load_suite(known_failures):
@@ -40,10 +42,21 @@ def main():
     parser.add_argument("-k", "--match", default="", help="run tests whose name contains this")
     parser.add_argument("-j", "--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="build the Verilator benches with coverage, write the data to DIR "
+                             "and run only the tests that simulate in Verilator")
     args = parser.parse_args()
 
     known = load_known_failures()
     tests = [t for t in load_suite(known) if args.match in t[0]]
+    if args.coverage:
+        data = os.path.abspath(args.coverage)
+        if os.path.isdir(data):
+            shutil.rmtree(data)
+        os.makedirs(data)
+        os.environ["NYK_COVERAGE"] = data
+        tests = [t for t in tests if any(bench in t[1] for bench in VERILATOR_BENCHES)
+                 and "--simulator second" not in t[1]]
     if not tests:
         print("no test matched")
         return 1

@@ -14,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 BUILD = os.path.join(ROOT, "build", "top")
 SECOND_BUILD = os.path.join(ROOT, "build", "top_second")
 SECOND_SIM = os.environ.get("NYK_SECOND_SIM", os.path.join(ROOT, "tools", "sim_top.sh"))
+COVERAGE = os.environ.get("NYK_COVERAGE")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 sys.path.insert(0, os.path.join(ROOT, "model"))
 
@@ -75,6 +76,8 @@ def build(lift, log, rtl_list=None, checkers=True):
                "--x-assign", "unique", "--x-initial", "unique",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--top-module", "nyk_fec_tb", f"-GLIFT={lift}"]
+    if COVERAGE:
+        command += ["--coverage-line", "--coverage-user"]
     for item in lists:
         command += ["-f", os.path.relpath(item, ROOT)]
 
@@ -92,6 +95,8 @@ def build(lift, log, rtl_list=None, checkers=True):
         folder += "_" + os.path.splitext(os.path.basename(rtl_list))[0]
     if not checkers:
         folder += "_bare"
+    if COVERAGE:
+        folder += "_cov"
     folder = os.path.join(BUILD, folder)
     os.makedirs(folder, exist_ok=True)
     binary = os.path.join(folder, "obj", "sim")
@@ -227,6 +232,9 @@ def main():
             return 1
         command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}",
                    f"+out={run_dir}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        if COVERAGE:
+            os.makedirs(COVERAGE, exist_ok=True)
+            command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, 'top_' + name + '.dat')}")
 
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "code_table.py"),
                     os.path.join(ROOT, "model", "code_table.txt"),

@@ -13,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 BUILD = os.path.join(ROOT, "build", "unit")
 SHARED_RTL = ["nyk_code_table.v", "nyk_ram_1r1w.v", "nyk_crc16.v", "nyk_scrambler.v"]
 UNIT_SHARED_RTL = {"est": []}
+COVERAGE = os.environ.get("NYK_COVERAGE")
 
 
 def sources(unit):
@@ -43,7 +44,7 @@ def bind_file(unit, folder):
 
 
 def build(unit, lift):
-    folder = os.path.join(BUILD, f"{unit}_z{lift}")
+    folder = os.path.join(BUILD, f"{unit}_z{lift}" + ("_cov" if COVERAGE else ""))
     os.makedirs(folder, exist_ok=True)
     binary = os.path.join(folder, "obj", f"Vtb_nyk_{unit}")
     files, needs_bind = sources(unit)
@@ -60,6 +61,8 @@ def build(unit, lift):
                    "--top-module", f"tb_nyk_{unit}", f"-GLIFT={lift}", f"+define+NYK_LIFT={lift}",
                    "-I" + os.path.join(ROOT, "rtl"), "--Mdir", os.path.join(folder, "obj"),
                    "-o", f"Vtb_nyk_{unit}"] + files
+        if COVERAGE:
+            command += ["--coverage-line", "--coverage-user"]
         start = time.time()
         with open(os.path.join(folder, "build.log"), "w") as log:
             code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
@@ -81,7 +84,7 @@ def main():
     args = parser.parse_args()
 
     binary = build(args.unit, args.lift)
-    out = os.path.join(BUILD, f"{args.unit}_z{args.lift}", args.case)
+    out = os.path.join(BUILD, f"{args.unit}_z{args.lift}" + ("_cov" if COVERAGE else ""), args.case)
     os.makedirs(out, exist_ok=True)
     for stale in ("result.txt", "sim.log"):
         if os.path.exists(os.path.join(out, stale)):
@@ -90,11 +93,16 @@ def main():
     python = sys.executable
     subprocess.check_call([python, os.path.join(unit_dir, "prep.py"), "--lift", str(args.lift),
                            "--case", args.case, "--out", out, "--seed", str(args.seed)])
+    run_args = [binary, f"+data={out}", f"+verilator+seed+{args.seed}"]
+    if COVERAGE:
+        os.makedirs(COVERAGE, exist_ok=True)
+        data = f"{args.unit}_z{args.lift}_{args.case}_s{args.seed}.dat"
+        run_args.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, data)}")
     start = time.time()
     with open(os.path.join(out, "sim.log"), "w") as log:
         try:
-            code = subprocess.call([binary, f"+data={out}", f"+verilator+seed+{args.seed}"],
-                                   stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout)
+            code = subprocess.call(run_args, stdout=log, stderr=subprocess.STDOUT,
+                                   timeout=args.timeout)
         except subprocess.TimeoutExpired:
             code = -1
     with open(os.path.join(out, "sim.log")) as log:

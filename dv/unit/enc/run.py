@@ -7,6 +7,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 HERE = os.path.join(ROOT, "dv", "unit", "enc")
+COVERAGE = os.environ.get("NYK_COVERAGE")
 
 ENC_SOURCES = [
     "dv/unit/enc/tb_enc.sv",
@@ -36,6 +37,8 @@ def build(top, sources, work, parameters):
                "--top-module", top, "-I" + os.path.join(ROOT, "rtl"),
                "-Mdir", os.path.join(work, "obj"), "-o", "tb"]
     command += [f"-G{name}={value}" for name, value in parameters.items()]
+    if COVERAGE:
+        command += ["--coverage-line", "--coverage-user"]
     command += [os.path.join(ROOT, source) for source in sources]
     with open(os.path.join(work, "build.log"), "w") as log:
         return subprocess.call(command, stdout=log, stderr=subprocess.STDOUT) == 0
@@ -49,7 +52,7 @@ def main():
     args = parser.parse_args()
 
     name = f"{args.bench}_z{args.lift}_s{args.seed}"
-    work = os.path.join(ROOT, "build", "enc", name)
+    work = os.path.join(ROOT, "build", "enc", name + ("_cov" if COVERAGE else ""))
     os.makedirs(work, exist_ok=True)
     if args.bench == "enc":
         ok = build("tb_enc", ENC_SOURCES, work, {"LIFT": args.lift, "SEED": args.seed})
@@ -61,8 +64,12 @@ def main():
         return 1
 
     # Every register starts from a random value.
-    run = subprocess.run([os.path.join(work, "obj", "tb"), "+verilator+rand+reset+2",
-                          f"+verilator+seed+{args.seed}"], cwd=work, capture_output=True, text=True)
+    run_args = [os.path.join(work, "obj", "tb"), "+verilator+rand+reset+2",
+                f"+verilator+seed+{args.seed}"]
+    if COVERAGE:
+        os.makedirs(COVERAGE, exist_ok=True)
+        run_args.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, name + '.dat')}")
+    run = subprocess.run(run_args, cwd=work, capture_output=True, text=True)
     print(run.stdout[-3000:], run.stderr[-3000:])
     if run.returncode != 0 or "%Error" in run.stdout + run.stderr:
         print("FAIL simulation")
