@@ -25,16 +25,16 @@ def code_table():
     return _table
 
 
-def line_frame(e, rng, fill=False):
+def line_frame(e, rng, fill=False, fill_source=None):
     """Line bits of one frame as the encoder sends it."""
     cw = header.control_word(e, e, 0, 8)
     info = None if fill else rng.integers(0, 2, size=INFO_BITS, dtype=np.uint8)
-    return encoder.frame_bits(code_table(), info, e, cw)
+    return encoder.frame_bits(code_table(), info, e, cw, fill_source)
 
 
-def window(esn0_db, scale, e, rng, fill=False):
+def window(esn0_db, scale, e, rng, fill=False, fill_source=None):
     """One frame of port beats, (beats, 16) signed LLRs."""
-    bits = line_frame(e, rng, fill)
+    bits = line_frame(e, rng, fill, fill_source)
     received = channel.awgn(channel.qam16_modulate(bits), esn0_db, rng)
     llr = channel.demap_llr(received, esn0_db, scale)
     return llr.reshape(-1, LANES)
@@ -43,9 +43,10 @@ def window(esn0_db, scale, e, rng, fill=False):
 def run(esn0_db, scale, e, frames, rng, fill=False):
     """Errors in dB of consecutive frames from reset, NaN for a skipped frame."""
     state = estimator.Estimator()
+    source = encoder.FillSequence()
     errors = np.full(frames, np.nan)
     for index in range(frames):
-        counts = estimator.histogram_array(window(esn0_db, scale, e, rng, fill))
+        counts = estimator.histogram_array(window(esn0_db, scale, e, rng, fill, source))
         value = state.frame(counts)
         if value is not None:
             errors[index] = value / 256.0 - esn0_db

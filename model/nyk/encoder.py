@@ -3,6 +3,40 @@ import numpy as np
 from .code import CORE_COLS, CORE_ROWS, INFO_COLS
 from .header import header_bits, scrambler_bits
 
+FILL_WIDTH = 23
+FILL_TAPS = (23, 18)
+FILL_SEED = (1 << FILL_WIDTH) - 1
+
+
+class FillSequence:
+    """Information bits of fill frames, from the LFSR x^23 + x^18 + 1.
+
+    One object follows one transmitter from reset. The state runs on from one
+    fill frame to the next and is left alone by data frames.
+    """
+
+    def __init__(self, state=FILL_SEED):
+        self.state = state
+
+    def bits(self, n):
+        # Stream x with the state as its first 23 bits, oldest (t[22]) first,
+        # and x[k] = x[k-23] ^ x[k-18] after them.
+        far, near = FILL_TAPS
+        stream = np.zeros(FILL_WIDTH + n, dtype=np.uint8)
+        stream[:FILL_WIDTH] = [(self.state >> (FILL_WIDTH - 1 - j)) & 1
+                               for j in range(FILL_WIDTH)]
+        step = far - near
+        for k in range(FILL_WIDTH, FILL_WIDTH + n, step):
+            stop = min(k + step, FILL_WIDTH + n)
+            stream[k:stop] = stream[k - far:stop - far] ^ stream[k - near:stop - near]
+        tail = stream[-FILL_WIDTH:]
+        self.state = sum(int(b) << (FILL_WIDTH - 1 - j) for j, b in enumerate(tail))
+        return stream[FILL_WIDTH:].copy()
+
+    def payload(self, lift):
+        """Information bits of the next fill frame."""
+        return self.bits(INFO_COLS * lift)
+
 
 def _rotate(block, shift, lift):
     """Lane i of the result is bit (i + shift) mod Z of the block."""
@@ -63,11 +97,16 @@ def encode(ct, info_bits, e):
     return word.reshape(info.shape[:-1] + (n_columns * z,))
 
 
-def frame_bits(ct, info_bits_or_none, e, cw):
-    """Line bits of one frame: header, then the scrambled codeword."""
+def frame_bits(ct, info_bits_or_none, e, cw, fill_source=None):
+    """Line bits of one frame: header, then the scrambled codeword.
+
+    A fill frame (no information bits) takes its payload from fill_source, or
+    is the first fill frame after reset when none is given.
+    """
     fill = info_bits_or_none is None
     if fill:
-        info = np.zeros(INFO_COLS * ct.lift, dtype=np.uint8)
+        source = FillSequence() if fill_source is None else fill_source
+        info = source.payload(ct.lift)
     else:
         info = np.asarray(info_bits_or_none, dtype=np.uint8)
     code = encode(ct, info, e)

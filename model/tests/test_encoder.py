@@ -49,4 +49,41 @@ def test_frame_layout():
             fill = encoder.frame_bits(table, None, e, cw)
             align = sum(int(b) << j for j, b in enumerate(fill[:64]))
             assert align == header.ALIGN_WORD ^ ((1 << 64) - 1)
-            assert (fill[128:] == header.scrambler_bits(n)).all()
+            code = fill[128:] ^ header.scrambler_bits(n)
+            assert (code[:24 * lift] == serial_fill(0x7FFFFF, 24 * lift)[0]).all()
+            assert not table.syndrome(code, e).any()
+
+
+def serial_fill(state, n):
+    """Bit-serial LFSR x^23 + x^18 + 1 as the fill sequence states it."""
+    out = np.zeros(n, dtype=np.uint8)
+    for k in range(n):
+        q = ((state >> 22) ^ (state >> 17)) & 1
+        out[k] = q
+        state = ((state << 1) | q) & 0x7FFFFF
+    return out, state
+
+
+def test_fill_first_beat():
+    first = encoder.FillSequence().payload(256)[:64]
+    assert sum(int(b) << j for j, b in enumerate(first)) == 0x07C03FF0007C0000
+
+
+def test_fill_runs_on_across_fill_frames():
+    lift = 32
+    table = CodeTable(lift)
+    cw = header.control_word(8, 8, 0, 8)
+    n = 24 * lift
+    expected, _ = serial_fill(0x7FFFFF, 3 * n)
+    source = encoder.FillSequence()
+    rng = np.random.default_rng(4)
+    payloads = []
+    for kind in ("fill", "data", "fill", "data", "data", "fill"):
+        info = None if kind == "fill" else rng.integers(0, 2, n, dtype=np.uint8)
+        bits = encoder.frame_bits(table, info, 8, cw, fill_source=source)
+        if kind == "fill":
+            code = bits[128:] ^ header.scrambler_bits(len(bits) - 128)
+            payloads.append(code[:n])
+    assert (np.concatenate(payloads) == expected).all()
+    # Consecutive fill payloads differ
+    assert not (payloads[0] == payloads[1]).all()
