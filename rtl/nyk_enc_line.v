@@ -55,6 +55,11 @@ module nyk_enc_line #(
   localparam [BEAT_W-1:0] CORE_BEATS = CORE_BEATS_INT[BEAT_W-1:0];
   localparam [BEAT_W-1:0] PERIOD_LAST_BASE = PERIOD_LAST_INT[BEAT_W-1:0];
 
+  // FILL SEQUENCE
+  localparam FILL_W = `NYK_FILL_W;
+  localparam FILL_BEAT_W = `NYK_FILL_BEAT_W;
+  localparam FILL_ROW_W = `NYK_FILL_ROW_W;
+
   // FRAME STATE
   reg [BEAT_W-1:0] beat_reg;
   reg frame_fill_reg;
@@ -177,7 +182,17 @@ module nyk_enc_line #(
   reg [2:0] b_index_reg;
   reg b_load_reg;
   reg b_from_parity_reg;
-  reg b_zero_reg;
+  reg b_fill_reg;
+  reg [FILL_BEAT_W-1:0] b_parity_index_reg;
+  reg [FILL_ROW_W-1:0] fill_row_reg;
+  wire [FILL_ROW_W-1:0] fill_row;
+
+  nyk_enc_fill_table #(
+      .LIFT(LIFT)
+  ) fill_table (
+      .beat(b_parity_index_reg),
+      .row (fill_row)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -196,9 +211,14 @@ module nyk_enc_line #(
     b_index_reg       <= beat_reg[2:0];
     b_load_reg        <= info_load || parity_load;
     b_from_parity_reg <= parity_beat;
-    b_zero_reg        <= frame_fill_reg;
+    b_fill_reg        <= frame_fill_reg;
+    b_parity_index_reg <= parity_offset[FILL_BEAT_W-1:0];
     info_rd_addr      <= info_base + info_word;
     parity_rd_addr    <= parity_base + parity_column;
+  end
+
+  always @(posedge clk) begin
+    if (b_valid_reg && b_from_parity_reg && b_fill_reg) fill_row_reg <= fill_row;
   end
 
   // STAGE C: column shift register
@@ -207,7 +227,7 @@ module nyk_enc_line #(
   reg [       2:0] c_index_reg;
   reg              c_load_reg;
   reg              c_from_parity_reg;
-  reg              c_zero_reg;
+  reg              c_fill_reg;
   reg [WORD_W-1:0] column_reg;
 
   always @(posedge clk) begin
@@ -220,14 +240,14 @@ module nyk_enc_line #(
     c_index_reg       <= b_index_reg;
     c_load_reg        <= b_load_reg;
     c_from_parity_reg <= b_from_parity_reg;
-    c_zero_reg        <= b_zero_reg;
+    c_fill_reg        <= b_fill_reg;
   end
 
   wire [WORD_W-1:0] parity_word = {{(WORD_W - LIFT) {1'b0}}, parity_rd_data};
 
   always @(posedge clk) begin
     if (c_valid_reg && c_load_reg) begin
-      if (c_zero_reg) column_reg <= {WORD_W{1'b0}};
+      if (c_fill_reg) column_reg <= {WORD_W{1'b0}};
       else if (c_from_parity_reg) column_reg <= parity_word;
       else column_reg <= info_rd_data;
     end else if (c_valid_reg && !c_header_reg) begin
@@ -235,9 +255,43 @@ module nyk_enc_line #(
     end
   end
 
+  // FILL BITS
+  // The state moves only on the information beats of fill frames. A parity
+  // beat of a fill frame is read from the state these beats left behind.
+  reg  [     FILL_W-1:0] fill_state_reg;
+  reg  [`NYK_LINE_W-1:0] fill_bits_reg;
+  reg  [     FILL_W-1:0] fill_state_next;
+  reg  [`NYK_LINE_W-1:0] fill_info_bits;
+  reg  [`NYK_LINE_W-1:0] fill_parity_bits;
+  wire                   fill_info = c_valid_reg && c_fill_reg && !c_header_reg && !c_from_parity_reg;
+  wire                   fill_parity = c_valid_reg && c_fill_reg && c_from_parity_reg;
+  integer                step;
+
+  always @(*) begin
+    fill_state_next = fill_state_reg;
+    for (step = 0; step < `NYK_LINE_W; step = step + 1) begin
+      fill_info_bits[step] = fill_state_next[`NYK_FILL_TAP_FAR] ^ fill_state_next[`NYK_FILL_TAP_NEAR];
+      fill_state_next = {fill_state_next[FILL_W-2:0], fill_info_bits[step]};
+    end
+    for (step = 0; step < `NYK_LINE_W; step = step + 1) begin
+      fill_parity_bits[step] = ^(fill_row_reg[step*FILL_W+:FILL_W] & fill_state_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) fill_state_reg <= `NYK_FILL_SEED;
+    else if (fill_info) fill_state_reg <= fill_state_next;
+  end
+
+  always @(posedge clk) begin
+    if (fill_info) fill_bits_reg <= fill_info_bits;
+    else if (fill_parity) fill_bits_reg <= fill_parity_bits;
+  end
+
   // STAGE D: header, scrambling
   reg d_valid_reg;
   reg d_header_reg;
+  reg d_fill_reg;
   reg [2:0] d_index_reg;
 
   always @(posedge clk) begin
@@ -247,6 +301,7 @@ module nyk_enc_line #(
 
   always @(posedge clk) begin
     d_header_reg <= c_header_reg;
+    d_fill_reg   <= c_fill_reg;
     d_index_reg  <= c_index_reg;
   end
 
@@ -275,6 +330,7 @@ module nyk_enc_line #(
       code_valid_reg <= d_valid_reg;
       if (!d_valid_reg) code_data_reg <= {`NYK_LINE_W{1'b0}};
       else if (d_header_reg) code_data_reg <= header_beat_bits;
+      else if (d_fill_reg) code_data_reg <= fill_bits_reg ^ pn_bits;
       else code_data_reg <= column_reg[`NYK_LINE_W-1:0] ^ pn_bits;
     end
   end

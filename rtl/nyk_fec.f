@@ -5,6 +5,7 @@ rtl/nyk_scrambler.v
 rtl/nyk_code_table.v
 rtl/nyk_enc_input.v
 rtl/nyk_enc_parity.v
+rtl/nyk_enc_fill_table.v
 rtl/nyk_enc_rotator.v
 rtl/nyk_enc_line.v
 rtl/nyk_enc.v

@@ -224,6 +224,7 @@ class Checker:
 
         # Code bits
         next_info = 0
+        fill_source = self.nyk.encoder.FillSequence()
         for frame in frames:
             rate = frame["control"]["current"]
             syndrome = self.table.syndrome(frame["bits"], rate)
@@ -233,8 +234,13 @@ class Checker:
             info = frame["bits"][:24 * self.lift]
             if frame["fill"]:
                 self.stats["fill"] += 1
-                if np.any(frame["bits"]):
-                    self.error(f"fill frame at {frame['start']} is not all zero")
+                payload = fill_source.payload(self.lift)
+                if not np.array_equal(info, payload):
+                    self.error(f"fill frame at {frame['start']}: information bits differ "
+                               "from the fill sequence")
+                elif not np.array_equal(frame["bits"],
+                                        self.nyk.encoder.encode(self.table, payload, rate)):
+                    self.error(f"fill frame at {frame['start']}: parity differs from the model")
                 if next_info < len(infos) and ready[next_info] <= frame["start"]:
                     self.error(f"fill frame at {frame['start']} while the frame completed at "
                                f"{infos[next_info][0]} was ready at {ready[next_info]}")
