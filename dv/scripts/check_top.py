@@ -376,9 +376,10 @@ def framing(rows, lift):
 
 def parse_line(rows, lift, shifts, report, segment):
     """Cut the m_code beats into frames and check each one on its own."""
-    from nyk import header
+    from nyk import encoder, header
 
     beats = [(int(r[1]), int(r[2], 16)) for r in rows]
+    fill_source = encoder.FillSequence()
     frames = []
     k = 0
     while k < len(beats):
@@ -417,8 +418,9 @@ def parse_line(rows, lift, shifts, report, segment):
             report.fail(f"seg {segment}: line frame at {start} (rate {e}) has syndrome weight "
                         f"{weight}")
         info = word[:24 * lift]
-        if fill and info.any():
-            report.fail(f"seg {segment}: fill frame at {start} carries nonzero information")
+        if fill and not np.array_equal(info, fill_source.payload(lift)):
+            report.fail(f"seg {segment}: fill frame at {start} does not carry the next "
+                        "payload of the fill sequence")
         frames.append({"start": start, "rate": e, "next": control["next"],
                        "countdown": control["countdown"], "request": control["request"],
                        "fill": fill, "words": words_of_bits(info, 64),
