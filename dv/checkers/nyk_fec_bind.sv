@@ -8,3 +8,8 @@ bind nyk_buf nyk_buf_checker #(.LIFT(LIFT)) u_nyk_buf_checker (.*);
 bind nyk_est nyk_est_checker #(.LIFT(LIFT)) u_nyk_est_checker (.*);
 
 bind nyk_out nyk_out_checker #(.LIFT(LIFT)) u_nyk_out_checker (.*);
+
+bind nyk_ram_1r1w nyk_ram_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_nyk_ram_checker (.*);

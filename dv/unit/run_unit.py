@@ -28,6 +28,9 @@ def sources(unit):
         files.append(checker)
         with open(checker) as handle:
             needs_bind = f"bind nyk_{unit} " not in handle.read()
+    if any("nyk_ram_1r1w " in open(path).read() for path in unit_files):
+        files.append(os.path.join(ROOT, "dv", "checkers", "nyk_ram_checker.sv"))
+        files.append(os.path.join(ROOT, "dv", "checkers", "nyk_ram_bind.sv"))
     files.append(os.path.join(HERE, unit, f"tb_nyk_{unit}.sv"))
     return files, needs_bind
 

@@ -11,6 +11,8 @@ HERE = os.path.join(ROOT, "dv", "unit", "enc")
 ENC_SOURCES = [
     "dv/unit/enc/tb_enc.sv",
     "dv/checkers/nyk_enc_checker.sv",
+    "dv/checkers/nyk_ram_checker.sv",
+    "dv/checkers/nyk_ram_bind.sv",
     "rtl/nyk_ram_1r1w.v",
     "rtl/nyk_crc16.v",
     "rtl/nyk_scrambler.v",
