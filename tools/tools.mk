@@ -3,8 +3,8 @@
 GATESYN ?= gatesyn
 POPPY   ?= poppy
 
-# $(1) top module, $(2) file list
-ELAB_CMD = $(GATESYN) lint --top $(1) --rules chip --no-latches --check-all -f $(2)
+# $(1) top module, $(2) file list. Warnings must be waived in elab_waivers.txt.
+ELAB_CMD = GATESYN=$(GATESYN) bash tools/elab.sh $(1) $(2)
 
 # $(1) top module, $(2) file list, $(3) output folder, then the units kept apart
 SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3) nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
