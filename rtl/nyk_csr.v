@@ -325,10 +325,11 @@ module nyk_csr #(
   assign irq = irq_reg && !rst;
 
   // COUNTERS
-  // Increments and counter commands are registered together, so a command
-  // sees the same cycle of events at the ports that its write executed in.
+  // Increments are registered. The snapshot is taken in the cycle its write
+  // executes, so a read in the next cycle already sees it, and it holds the
+  // events up to the cycle before. The clear is registered with the
+  // increments, so the events of its own cycle are kept.
   reg  [INCREMENT_W-1:0] increment_reg[0:COUNTERS-1];
-  reg                    snapshot_reg;
   reg                    clear_reg;
   wire [INCREMENT_W-1:0] increment    [0:COUNTERS-1];
   wire [           31:0] counter_value[        0:15];  // the last entry reads as zero
@@ -351,14 +352,12 @@ module nyk_csr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      snapshot_reg <= 1'b0;
-      clear_reg    <= 1'b0;
+      clear_reg <= 1'b0;
       for (index = 0; index < COUNTERS; index = index + 1) begin
         increment_reg[index] <= {INCREMENT_W{1'b0}};
       end
     end else begin
-      snapshot_reg <= take_snapshot;
-      clear_reg    <= clear_counters;
+      clear_reg <= clear_counters;
       for (index = 0; index < COUNTERS; index = index + 1) begin
         increment_reg[index] <= increment[index];
       end
@@ -376,7 +375,7 @@ module nyk_csr #(
           .clk           (clk),
           .rst           (rst),
           .increment     (increment_reg[counter]),
-          .snapshot      (snapshot_reg),
+          .snapshot      (take_snapshot),
           .clear         (clear_reg),
           .snapshot_value(counter_value[counter])
       );

@@ -13,25 +13,26 @@ module nyk_csr_counter #(
 );
 
   reg  [31:0] count_reg;
+  reg  [31:0] count_next;
   wire [32:0] sum = {1'b0, count_reg} + {{(33 - INCREMENT_W) {1'b0}}, increment};
 
-  // An increment that meets a clear is kept, and a snapshot takes the count
-  // from before both.
+  // An increment that meets a clear is kept. The snapshot takes the count
+  // with this cycle's increment, which the caller registers one cycle ahead of
+  // the command.
+  always @(*) begin
+    if (clear) count_next = {{(32 - INCREMENT_W) {1'b0}}, increment};
+    else if (sum[32]) count_next = 32'hFFFF_FFFF;
+    else count_next = sum[31:0];
+  end
+
   always @(posedge clk) begin
-    if (rst) begin
-      count_reg <= 32'd0;
-    end else if (clear) begin
-      count_reg <= {{(32 - INCREMENT_W) {1'b0}}, increment};
-    end else if (sum[32]) begin
-      count_reg <= 32'hFFFF_FFFF;
-    end else begin
-      count_reg <= sum[31:0];
-    end
+    if (rst) count_reg <= 32'd0;
+    else count_reg <= count_next;
   end
 
   always @(posedge clk) begin
     if (rst) snapshot_value <= 32'd0;
-    else if (snapshot) snapshot_value <= count_reg;
+    else if (snapshot) snapshot_value <= count_next;
   end
 
 endmodule

@@ -418,6 +418,245 @@ module tb_csr;
       fail("output high in reset", 0, 0);
   end
 
+  // DIRECTED RULES
+  // t is the later handshake of a write or the address handshake of a read.
+  // The monitor keeps what the ports showed in cycles t+1 to t+4.
+  localparam TRACE = 5;
+  wire [170:0] cfg_all = {
+    cfg_forced,
+    cfg_forced_rate,
+    cfg_early_stop,
+    cfg_hunt_threshold,
+    cfg_lane_class,
+    cfg_threshold,
+    cfg_hysteresis
+  };
+  integer handshake_cycle = -100;
+  reg [170:0] cfg_trace[0:TRACE-1];
+  reg irq_trace[0:TRACE-1];
+  reg [2:0] ready_trace[0:TRACE-1];  // awready, wready, arready
+  reg [1:0] valid_trace[0:TRACE-1];  // bvalid, rvalid
+
+  always @(posedge clk) begin
+    if (cycle > handshake_cycle && cycle < handshake_cycle + TRACE) begin
+      cfg_trace[cycle-handshake_cycle]   = cfg_all;
+      irq_trace[cycle-handshake_cycle]   = irq;
+      ready_trace[cycle-handshake_cycle] = {awready, wready, arready};
+      valid_trace[cycle-handshake_cycle] = {bvalid, rvalid};
+    end
+  end
+
+  // order 0 sends address and data together, 1 address first, 2 data first.
+  // The response is left waiting for hold cycles.
+  task automatic timed_write(input [11:0] addr, input [31:0] data, input [3:0] strb,
+                             input integer order, input integer hold, output [1:0] resp);
+    reg aw_done;
+    reg w_done;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    @(negedge clk);
+    awaddr  = addr;
+    wdata   = data;
+    wstrb   = strb;
+    awvalid = (order != 2);
+    wvalid  = (order != 1);
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1'b1;
+      if (wvalid && wready) w_done = 1'b1;
+      if (aw_done && w_done) handshake_cycle = cycle;
+      @(negedge clk);
+      awvalid = !aw_done;
+      wvalid  = !w_done;
+    end
+    repeat (1 + hold) @(posedge clk);
+    @(negedge clk);
+    bready = 1'b1;
+    @(posedge clk);
+    if (!bvalid) fail("bvalid dropped before its handshake", 0, 1);
+    resp = bresp;
+    if (awready || wready) fail("write ready high before the response was taken", 1, 0);
+    @(negedge clk);
+    bready = 1'b0;
+    @(posedge clk);
+    if (bvalid || !awready || !wready) fail("write channel not free after the response", 0, 1);
+  endtask
+
+  task automatic timed_read(input [11:0] addr, input integer hold, output [31:0] data,
+                            output [1:0] resp);
+    @(negedge clk);
+    araddr  = addr;
+    arvalid = 1'b1;
+    @(posedge clk);
+    if (!arready) fail("arready low on an idle read channel", 0, 1);
+    handshake_cycle = cycle;
+    @(negedge clk);
+    arvalid = 1'b0;
+    repeat (1 + hold) @(posedge clk);
+    @(negedge clk);
+    rready = 1'b1;
+    @(posedge clk);
+    data = rdata;
+    resp = rresp;
+    if (!rvalid) fail("rvalid dropped before its handshake", 0, 1);
+    if (arready) fail("arready high before the response was taken", 1, 0);
+    @(negedge clk);
+    rready = 1'b0;
+    @(posedge clk);
+    if (rvalid || !arready) fail("read channel not free after the response", 0, 1);
+  endtask
+
+  // A write takes effect at the end of t+1 and answers in t+2; the readies
+  // stay low from the handshake until the response is taken.
+  task automatic check_write_timing(input [8*40-1:0] what, input [170:0] cfg_start,
+                                    input integer hold);
+    integer c;
+    if (cfg_trace[1] !== cfg_start) fail({what, ": changed before the end of t+1"}, 0, 0);
+    if (cfg_trace[2] !== cfg_all) fail({what, ": not in effect in t+2"}, 0, 0);
+    if (valid_trace[1][1] !== 1'b0) fail({what, ": bvalid in t+1"}, 1, 0);
+    if (valid_trace[2][1] !== 1'b1) fail({what, ": bvalid not in t+2"}, 0, 1);
+    for (c = 1; c < TRACE && c <= 2 + hold; c = c + 1) begin
+      if (ready_trace[c][2:1] !== 2'b00) fail({what, ": write ready while busy"}, c, 0);
+    end
+  endtask
+
+  task automatic directed_rules();
+    reg [170:0] cfg_start;
+    reg [ 31:0] value;
+    reg [ 1:0] answer;
+    integer order;
+    integer n;
+
+    // Write timing in every handshake order
+    for (order = 0; order < 3; order = order + 1) begin
+      cfg_start = cfg_all;
+      timed_write(12'h008, 32'h0000_0010 + order, 4'h1, order, order, answer);
+      reference_write(10'h002, 32'h0000_0010 + order, 4'h1, resp);
+      if (answer !== OKAY) fail("SYNC_CONFIG write", answer, OKAY);
+      check_write_timing("SYNC_CONFIG write", cfg_start, order);
+      if (cfg_trace[2] === cfg_start) fail("SYNC_CONFIG write changed nothing", 0, 0);
+    end
+
+    // A read answers in t+2
+    timed_read(12'h008, 2, value, answer);
+    if (valid_trace[1][0] !== 1'b0) fail("rvalid in t+1", 1, 0);
+    if (valid_trace[2][0] !== 1'b1) fail("rvalid not in t+2", 0, 1);
+    for (n = 1; n <= 4; n = n + 1) if (ready_trace[n][0] !== 1'b0) fail("arready while busy", n, 0);
+    if (value !== 32'h0000_0012 || answer !== OKAY) fail("SYNC_CONFIG read", value, 32'h12);
+
+    // The rate check sees CONFIG after the strobes are merged
+    timed_write(12'h004, 32'h0000_0031, 4'h1, 0, 0, answer);
+    reference_write(10'h001, 32'h0000_0031, 4'h1, resp);
+    if (answer !== OKAY) fail("CONFIG rate 3", answer, OKAY);
+    cfg_start = cfg_all;
+    timed_write(12'h004, 32'h0000_00F0, 4'h2, 0, 0, answer);
+    if (answer !== OKAY) fail("CONFIG byte 1 over a byte-0 rate of 15", answer, OKAY);
+    reference_write(10'h001, 32'h0000_00F0, 4'h2, resp);
+    if (cfg_forced_rate !== 4'd3 || cfg_early_stop !== 1'b0 || cfg_forced !== 1'b1)
+      fail("CONFIG byte 1 alone", {cfg_forced_rate, 3'd0, cfg_early_stop, 3'd0, cfg_forced},
+           32'h301);
+    check_write_timing("CONFIG byte 1", cfg_start, 0);
+    cfg_start = cfg_all;
+    timed_write(12'h004, 32'h0000_0190, 4'h3, 0, 0, answer);
+    if (answer !== SLVERR) fail("CONFIG rate 9", answer, SLVERR);
+    timed_write(12'h004, 32'h0000_0090, 4'h1, 1, 0, answer);
+    if (answer !== SLVERR) fail("CONFIG rate 9 in byte 0", answer, SLVERR);
+    if (cfg_all !== cfg_start) fail("refused CONFIG write changed a field", 0, 0);
+
+    // A write without strobes answers OKAY and changes nothing
+    for (n = 0; n < 11; n = n + 1) begin
+      case (n)
+        0: word = 10'h001;
+        1: word = 10'h002;
+        2: word = 10'h003;
+        3: word = 10'h008;
+        4: word = 10'h00F;
+        5: word = 10'h010;
+        6: word = 10'h011;
+        7: word = 10'h012;
+        8: word = 10'h013;
+        9: word = 10'h014;
+        default: word = 10'h001;
+      endcase
+      cfg_start = cfg_all;
+      timed_write({word[9:0], 2'b00}, 32'hFFFF_FFFF, 4'h0, n % 3, 0, answer);
+      reference_write(word[9:0], 32'hFFFF_FFFF, 4'h0, resp);
+      if (answer !== OKAY) fail("write without strobes", answer, {20'd0, word[9:0], 2'b00});
+      if (cfg_all !== cfg_start) fail("write without strobes changed a field", 0, word);
+      check_read(word[9:0], 0);
+    end
+
+    // TABLE_COMMIT moves all nine shadows in one cycle, and not before
+    for (n = 0; n < 8; n = n + 1) begin
+      timed_write(12'h020 + 4 * n, 32'h0000_1100 + n, 4'h3, n % 3, 0, answer);
+      reference_write(10'h008 + n, 32'h0000_1100 + n, 4'h3, resp);
+    end
+    timed_write(12'h040, 32'h0000_0123, 4'h3, 0, 0, answer);
+    reference_write(10'h010, 32'h0000_0123, 4'h3, resp);
+    check_cfg();
+    cfg_start = cfg_all;
+    timed_write(12'h044, 32'h0000_0001, 4'h1, 2, 1, answer);
+    reference_write(10'h011, 32'h0000_0001, 4'h1, resp);
+    check_write_timing("TABLE_COMMIT", cfg_start, 1);
+    check_cfg();
+
+    // irq follows IRQ_STATUS one cycle later, set and cleared
+    timed_write(12'h04C, 32'h0000_0001, 4'h1, 0, 0, answer);
+    reference_write(10'h013, 32'h0000_0001, 4'h1, resp);
+    timed_write(12'h048, 32'h0000_003F, 4'h1, 0, 0, answer);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq with nothing pending", irq, 0);
+    forced_pulse = 15'h0800;  // LOCK_LOST in the next cycle
+    @(posedge clk);
+    handshake_cycle = cycle;  // the event's cycle
+    forced_pulse = 15'd0;
+    repeat (TRACE) @(posedge clk);
+    if (irq_trace[1] !== 1'b0) fail("irq in the cycle IRQ_STATUS sets", 1, 0);
+    if (irq_trace[2] !== 1'b1) fail("irq not one cycle after IRQ_STATUS", 0, 1);
+    timed_write(12'h048, 32'h0000_0001, 4'h1, 1, 2, answer);
+    if (irq_trace[2] !== 1'b1) fail("irq dropped before IRQ_STATUS cleared", 0, 1);
+    if (irq_trace[3] !== 1'b0) fail("irq not one cycle after the clear", 1, 0);
+    check_read(10'h012, 0);
+
+    // A snapshot is readable in the cycle after it executes
+    for (n = 0; n < 4; n = n + 1) begin
+      forced_pulse = (n % 2) ? 15'h0011 : 15'h0001;  // FRAMES_RECEIVED, FRAMES_SENT
+      repeat (3 + n) @(posedge clk);
+      forced_pulse = 15'd0;
+      repeat (2) @(posedge clk);
+      @(negedge clk);
+      awaddr  = 12'h050;
+      wdata   = 32'h0000_0001;
+      wstrb   = 4'h1;
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      @(posedge clk);
+      if (!(awready && wready)) fail("write channel busy", {awready, wready}, 3);
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      araddr  = (n % 2) ? 12'h110 : 12'h100;
+      arvalid = 1'b1;
+      @(posedge clk);  // t+1 of the write and t of the read
+      if (!arready) fail("arready low while only a write is open", 0, 1);
+      @(negedge clk);
+      arvalid = 1'b0;
+      bready  = 1'b1;
+      @(posedge clk);  // t+2 of the write, where the read takes its data
+      if (!bvalid) fail("write answer missing in t+2", bvalid, 1);
+      @(negedge clk);
+      bready = 1'b0;
+      rready = 1'b1;
+      @(posedge clk);
+      if (!rvalid) fail("read answer missing in t+2 of the read", rvalid, 1);
+      if (rdata !== ref_snapshot[(n%2)?4:0])
+        fail("read in t+1 of a snapshot", rdata, ref_snapshot[(n%2)?4:0]);
+      if (rdata === 32'd0) fail("snapshot case counted nothing", rdata, 1);
+      @(negedge clk);
+      rready = 1'b0;
+    end
+  endtask
+
   // TEST SEQUENCE
   reg [31:0] data;
   reg [3:0] strb;
@@ -537,6 +776,10 @@ module tb_csr;
     axi_write(12'h050, 32'h1, 4'h1, 0, 0, 0, resp);
     check_read(10'h046, 0);
     if (ref_snapshot[6] !== 32'hFFFF_FFFF) fail("reference did not saturate", ref_snapshot[6], 0);
+
+    // Cycle-exact register rules
+    directed_rules();
+    check_cfg();
 
     // Reset in the middle of a write and of a read, then an access in the first cycle
     @(negedge clk);

@@ -130,7 +130,6 @@ module nyk_csr_miter (
       assert (gold.w_strb_reg == gate.w_strb_reg);
       assert (gold.bvalid_reg == gate.bvalid_reg);
       assert (gold.bresp_reg == gate.bresp_reg);
-      assert (gold.snapshot_reg == gate.snapshot_reg);
       assert (gold.ar_held_reg == gate.ar_held_reg);
       assert (gold.ar_word_reg == gate.ar_word_reg);
       assert (gold.rvalid_reg == gate.rvalid_reg);
