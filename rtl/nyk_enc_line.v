@@ -212,13 +212,15 @@ module nyk_enc_line #(
     b_load_reg        <= info_load || parity_load;
     b_from_parity_reg <= parity_beat;
     b_fill_reg        <= frame_fill_reg;
-    b_parity_index_reg <= parity_offset[FILL_BEAT_W-1:0];
     info_rd_addr      <= info_base + info_word;
     parity_rd_addr    <= parity_base + parity_column;
   end
 
+  // The table index moves only on fill parity beats, so the wide row
+  // register needs no enable and holds still in data frames.
   always @(posedge clk) begin
-    if (b_valid_reg && b_from_parity_reg && b_fill_reg) fill_row_reg <= fill_row;
+    if (parity_beat && frame_fill_reg) b_parity_index_reg <= parity_offset[FILL_BEAT_W-1:0];
+    fill_row_reg <= fill_row;
   end
 
   // STAGE C: column shift register
