@@ -454,9 +454,9 @@ estimates are within 0.3 dB, and from frame 24 on the fraction is the
 settled one (98% to 100% in 60 runs). We take the tracker as settled after
 32 frames.
 
-An idle source sends only fill frames. Their payload is the scrambler
-sequence itself, the same in every frame, and only 47.5% of its amplitude
-bits select the outer points. The estimate then reads high at low Es/N0
+An idle source sends only fill frames. Their information bits run on through
+the fill sequence (``interface.rst``), so the symbols change from frame to
+frame as they do for data
 (``python3 model/est_accuracy.py --fill --snr 6:16:2 --scales 0.7,1.0,1.4
 --frames 100``):
 
@@ -467,18 +467,17 @@ bits select the outer points. The estimate then reads high at low Es/N0
      - Bias (dB)
      - Largest error (dB)
    * - 6
-     - 0.12 to 0.18
-     - 0.30
+     - -0.06 to 0.07
+     - 0.21
    * - 8
-     - 0.11 to 0.13
-     - 0.26
-   * - 10
-     - 0.02 to 0.06
+     - 0.00 to 0.02
      - 0.17
+   * - 10
+     - -0.01 to 0.05
+     - 0.15
    * - 12 to 16
-     - -0.03 to 0.03
-     - 0.24
+     - -0.02 to 0.02
+     - 0.28
 
-No frame of that run was beyond 0.3 dB, but the unit test at 7 dB sees one
-frame of 16 at 0.305 dB, so the bound is not met for an idle source below
-about 9 dB. The thresholds all lie above 11.5 dB, where the bias is small.
+None of the 1,800 frames was beyond 0.3 dB, and the unit test at 7, 11 and
+15 dB (``estimator_idle_source``) passes.
