@@ -222,6 +222,13 @@ class Checker:
                 earliest = max(earliest, ready[-1] + ENCODE_SPACING)
             ready.append(earliest)
 
+        # The first frame after reset is a fill frame that opens the fill sequence
+        first = frames[0]
+        first_beat = sum(int(b) << j for j, b in enumerate(first["bits"][:64]))
+        if not first["fill"] or first_beat != FIRST_FILL_BEAT:
+            self.error(f"first frame at {first['start']}: fill {first['fill']}, first "
+                       f"information beat {first_beat:016x}, expected {FIRST_FILL_BEAT:016x}")
+
         # Code bits
         next_info = 0
         fill_source = self.nyk.encoder.FillSequence()
@@ -262,6 +269,7 @@ class Checker:
 
 
 READY_DELAY = 200
+FIRST_FILL_BEAT = 0x07C03FF0007C0000
 ENCODE_SPACING = 193
 
 
