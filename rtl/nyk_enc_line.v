@@ -249,8 +249,7 @@ module nyk_enc_line #(
 
   always @(posedge clk) begin
     if (c_valid_reg && c_load_reg) begin
-      if (c_fill_reg) column_reg <= {WORD_W{1'b0}};
-      else if (c_from_parity_reg) column_reg <= parity_word;
+      if (c_from_parity_reg) column_reg <= parity_word;
       else column_reg <= info_rd_data;
     end else if (c_valid_reg && !c_header_reg) begin
       column_reg <= column_reg >> `NYK_LINE_W;
@@ -265,14 +264,16 @@ module nyk_enc_line #(
   reg  [     FILL_W-1:0] fill_state_next;
   reg  [`NYK_LINE_W-1:0] fill_info_bits;
   reg  [`NYK_LINE_W-1:0] fill_parity_bits;
-  wire                   fill_info = c_valid_reg && c_fill_reg && !c_header_reg && !c_from_parity_reg;
-  wire                   fill_parity = c_valid_reg && c_fill_reg && c_from_parity_reg;
+  wire                   fill_beat = c_valid_reg && c_fill_reg && !c_header_reg;
+  wire                   fill_info = fill_beat && !c_from_parity_reg;
+  wire                   fill_parity = fill_beat && c_from_parity_reg;
   integer                step;
 
   always @(*) begin
     fill_state_next = fill_state_reg;
     for (step = 0; step < `NYK_LINE_W; step = step + 1) begin
-      fill_info_bits[step] = fill_state_next[`NYK_FILL_TAP_FAR] ^ fill_state_next[`NYK_FILL_TAP_NEAR];
+      fill_info_bits[step] = fill_state_next[`NYK_FILL_TAP_FAR] ^
+          fill_state_next[`NYK_FILL_TAP_NEAR];
       fill_state_next = {fill_state_next[FILL_W-2:0], fill_info_bits[step]};
     end
     for (step = 0; step < `NYK_LINE_W; step = step + 1) begin
