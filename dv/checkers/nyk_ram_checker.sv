@@ -17,15 +17,16 @@ module nyk_ram_checker #(
   localparam [ADDR_W:0] LIMIT = DEPTH;
 
   // The wrapper has no reset. Every testbench holds reset from the first edge
-  // and the design starts from random values, so checking starts at the
-  // second edge.
+  // and the design may start from random values, so checking starts at the
+  // second edge. armed sits in the antecedent, where it is sampled, because
+  // the second simulator reads a disable condition after the edge's updates.
   reg armed = 1'b0;
   always @(posedge clk) armed <= 1'b1;
 
   a_read_in_range :
-  assert property (@(posedge clk) disable iff (!armed) rd_enable |-> {1'b0, rd_addr} < LIMIT);
+  assert property (@(posedge clk) armed && rd_enable |-> {1'b0, rd_addr} < LIMIT);
 
   a_write_in_range :
-  assert property (@(posedge clk) disable iff (!armed) wr_enable |-> {1'b0, wr_addr} < LIMIT);
+  assert property (@(posedge clk) armed && wr_enable |-> {1'b0, wr_addr} < LIMIT);
 
 endmodule
