@@ -222,8 +222,16 @@ class Checker:
                 earliest = max(earliest, ready[-1] + ENCODE_SPACING)
             ready.append(earliest)
 
+        # The first frame after reset is a fill frame that opens the fill sequence
+        first = frames[0]
+        first_beat = sum(int(b) << j for j, b in enumerate(first["bits"][:64]))
+        if not first["fill"] or first_beat != FIRST_FILL_BEAT:
+            self.error(f"first frame at {first['start']}: fill {first['fill']}, first "
+                       f"information beat {first_beat:016x}, expected {FIRST_FILL_BEAT:016x}")
+
         # Code bits
         next_info = 0
+        fill_source = self.nyk.encoder.FillSequence()
         for frame in frames:
             rate = frame["control"]["current"]
             syndrome = self.table.syndrome(frame["bits"], rate)
@@ -233,8 +241,13 @@ class Checker:
             info = frame["bits"][:24 * self.lift]
             if frame["fill"]:
                 self.stats["fill"] += 1
-                if np.any(frame["bits"]):
-                    self.error(f"fill frame at {frame['start']} is not all zero")
+                payload = fill_source.payload(self.lift)
+                if not np.array_equal(info, payload):
+                    self.error(f"fill frame at {frame['start']}: information bits differ "
+                               "from the fill sequence")
+                elif not np.array_equal(frame["bits"],
+                                        self.nyk.encoder.encode(self.table, payload, rate)):
+                    self.error(f"fill frame at {frame['start']}: parity differs from the model")
                 if next_info < len(infos) and ready[next_info] <= frame["start"]:
                     self.error(f"fill frame at {frame['start']} while the frame completed at "
                                f"{infos[next_info][0]} was ready at {ready[next_info]}")
@@ -256,6 +269,7 @@ class Checker:
 
 
 READY_DELAY = 200
+FIRST_FILL_BEAT = 0x07C03FF0007C0000
 ENCODE_SPACING = 193
 
 
