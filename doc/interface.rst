@@ -602,8 +602,10 @@ All registers are 32 bits wide and address bits 1:0 are ignored. An access
 to an unmapped address, a write to a read-only register, and a write of a rate
 above 8 answer SLVERR and change nothing. Unmapped reads return zero.
 Write-only registers read as zero with OKAY. Write strobes are honoured per
-byte, and a write without strobes answers OKAY and changes nothing. The rate
-check applies to the CONFIG value after the strobes are merged.
+byte. A write without strobes to a writable register answers OKAY and
+changes nothing, and one to an unmapped or read-only address answers SLVERR
+like any other write there. The rate check applies to the CONFIG value after
+the strobes are merged.
 
 The write address and data are accepted in either order or together. With
 cycle t the later of the two handshakes, the write takes effect at the end of
