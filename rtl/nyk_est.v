@@ -4,35 +4,30 @@
 module nyk_est #(
     parameter LIFT = `NYK_LIFT
 ) (
-    input  wire                       clk,
-    input  wire                       rst,
-    input  wire [ `NYK_LLR_BUS_W-1:0] s_llr_data,
-    input  wire                       s_llr_valid,
-    input  wire                       frame_end,
-    input  wire                       rx_locked,
-    input  wire [    `NYK_LINE_W-1:0] cfg_lane_class,
-    input  wire [`NYK_EXT_MAX*16-1:0] cfg_threshold,
-    input  wire [               15:0] cfg_hysteresis,
-    output wire [    `NYK_RATE_W-1:0] our_request,
-    output reg  [               15:0] estimate,
-    output wire                       estimate_valid,
-    output reg                        estimate_update
+    input  wire                                    clk,
+    input  wire                                    rst,
+    input  wire [              `NYK_LLR_BUS_W-1:0] s_llr_data,
+    input  wire                                    s_llr_valid,
+    input  wire                                    frame_end,
+    input  wire                                    rx_locked,
+    input  wire [                 `NYK_LINE_W-1:0] cfg_lane_class,
+    input  wire [`NYK_EXT_MAX*`NYK_ESTIMATE_W-1:0] cfg_threshold,
+    input  wire [             `NYK_ESTIMATE_W-1:0] cfg_hysteresis,
+    output wire [                 `NYK_RATE_W-1:0] our_request,
+    output reg  [             `NYK_ESTIMATE_W-1:0] estimate,
+    output wire                                    estimate_valid
 );
 
   localparam RATES = `NYK_EXT_MAX;
   localparam RATE_W = `NYK_RATE_W;
-  localparam VALUE_W = 16;
-  localparam LIMIT_W = 18;
+  localparam VALUE_W = `NYK_ESTIMATE_W;
+  localparam LIMIT_W = VALUE_W + 2;
   localparam [RATE_W-1:0] RATE_LOWEST = `NYK_RATE_RESET;
 
   // HISTOGRAM
   wire snapshot_valid;
-  wire [11:0] snapshot_beats;
-  wire [511:0] snapshot_bins;
-  // Only the bound checker reads the live beat count and the tracker state.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0] window_beats;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`NYK_EST_BEAT_W-1:0] snapshot_beats;
+  wire [`NYK_EST_BINS*`NYK_EST_BIN_W-1:0] snapshot_bins;
 
   nyk_est_hist u_hist (
       .clk           (clk),
@@ -44,18 +39,12 @@ module nyk_est #(
       .cfg_lane_class(cfg_lane_class),
       .snapshot_valid(snapshot_valid),
       .snapshot_beats(snapshot_beats),
-      .snapshot_bins (snapshot_bins),
-      .window_beats  (window_beats)
+      .snapshot_bins (snapshot_bins)
   );
 
   // FRAME PROCESSING
   wire result_valid;
   wire [VALUE_W-1:0] result_snr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire frame_busy;
-  wire [18:0] track;
-  wire [4:0] track_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   nyk_est_frame #(
       .LIFT(LIFT)
@@ -66,31 +55,29 @@ module nyk_est #(
       .snapshot_beats(snapshot_beats),
       .snapshot_bins (snapshot_bins),
       .result_valid  (result_valid),
-      .result_snr    (result_snr),
-      .frame_busy    (frame_busy),
-      .track         (track),
-      .track_count   (track_count)
+      .result_snr    (result_snr)
   );
 
   // ESTIMATE
   // An estimate counts as complete in its update cycle. Lock in that cycle
   // decides whether it sets VALID and moves the recommendation, and VALID and
   // the request read as unlocked in every cycle without lock.
+  reg update_reg;
   reg valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      estimate        <= {VALUE_W{1'b0}};
-      estimate_update <= 1'b0;
-      valid_reg       <= 1'b0;
+      estimate   <= {VALUE_W{1'b0}};
+      update_reg <= 1'b0;
+      valid_reg  <= 1'b0;
     end else begin
-      estimate_update <= result_valid;
+      update_reg <= result_valid;
       if (result_valid) estimate <= result_snr;
       valid_reg <= estimate_valid;
     end
   end
 
-  assign estimate_valid = rx_locked && (valid_reg || estimate_update);
+  assign estimate_valid = rx_locked && (valid_reg || update_reg);
 
   // RECOMMENDER
   // x - THRESHOLD[e] - hysteresis in 18 bits, never wrapping
@@ -113,7 +100,7 @@ module nyk_est #(
 
   always @(posedge clk) begin
     if (rst || !rx_locked) request_reg <= RATE_LOWEST;
-    else if (estimate_update) request_reg <= choice;
+    else if (update_reg) request_reg <= choice;
   end
 
   assign our_request = rx_locked ? request_reg : RATE_LOWEST;

@@ -1,65 +1,68 @@
-// Pipelined rounded linear blend of two table entries, three cycles from operands to result.
+// Rounded linear blend of two table entries, seven cycles from start to result.
 `include "nyk_defs.vh"
 
-module nyk_est_blend (
-    input  wire        clk,
-    input  wire [15:0] low,       // signed
-    input  wire [15:0] high,      // signed
-    input  wire [ 6:0] fraction,  // high weight in 1/128
-    output reg  [15:0] result     // signed
+module nyk_est_blend #(
+    parameter VALUE_W    = `NYK_ESTIMATE_W,
+    parameter FRACTION_W = 7
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire                  start,
+    input  wire [   VALUE_W-1:0] low,       // signed
+    input  wire [   VALUE_W-1:0] high,      // signed
+    input  wire [FRACTION_W-1:0] fraction,  // high weight in 2^-FRACTION_W
+    output reg  [   VALUE_W-1:0] result     // signed
 );
 
-  localparam VALUE_W = 16;
-  localparam FRACTION_W = 7;
   localparam DIFFERENCE_W = VALUE_W + 1;
-  localparam PRODUCT_W = DIFFERENCE_W + FRACTION_W + 1;
-  localparam LOW_W = 4;  // fraction bits of the low partial product
-  localparam HIGH_W = FRACTION_W - LOW_W;
-  localparam LOW_PRODUCT_W = DIFFERENCE_W + LOW_W + 1;
-  localparam HIGH_PRODUCT_W = DIFFERENCE_W + HIGH_W + 1;
-  localparam SUM_W = PRODUCT_W + 1;
-  localparam [SUM_W-1:0] HALF = 1 << (FRACTION_W - 1);
+  localparam WEIGHT_W = FRACTION_W + 1 + (FRACTION_W + 1) % 2;
+  localparam PRODUCT_W = DIFFERENCE_W + WEIGHT_W;
+  localparam SUM_W = PRODUCT_W;
+  localparam [FRACTION_W-1:0] HALF = 1 << (FRACTION_W - 1);
 
   // DIFFERENCE
   reg signed [DIFFERENCE_W-1:0] difference_reg;
-  reg [VALUE_W-1:0] low_1_reg;
+  reg [VALUE_W-1:0] low_reg;
   reg [FRACTION_W-1:0] fraction_reg;
+  reg multiply_reg;
 
   always @(posedge clk) begin
-    difference_reg <= $signed({high[VALUE_W-1], high}) - $signed({low[VALUE_W-1], low});
-    low_1_reg      <= low;
-    fraction_reg   <= fraction;
+    if (start) begin
+      difference_reg <= $signed({high[VALUE_W-1], high}) - $signed({low[VALUE_W-1], low});
+      low_reg        <= low;
+      fraction_reg   <= fraction;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) multiply_reg <= 1'b0;
+    else multiply_reg <= start;
   end
 
   // PRODUCT
-  // Two partial products over the low four and high three fraction bits
-  reg signed [LOW_PRODUCT_W-1:0] product_low_reg;
-  reg signed [HIGH_PRODUCT_W-1:0] product_high_reg;
-  reg [VALUE_W-1:0] low_2_reg;
+  wire [PRODUCT_W-1:0] product;
 
-  always @(posedge clk) begin
-    product_low_reg  <= difference_reg * $signed({1'b0, fraction_reg[LOW_W-1:0]});
-    product_high_reg <= difference_reg * $signed({1'b0, fraction_reg[FRACTION_W-1:LOW_W]});
-    low_2_reg        <= low_1_reg;
-  end
+  nyk_est_multiply #(
+      .MULTIPLICAND_W(DIFFERENCE_W),
+      .MULTIPLIER_W  (WEIGHT_W)
+  ) u_multiply (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (multiply_reg),
+      .multiplicand(difference_reg),
+      .multiplier  ({{(WEIGHT_W - FRACTION_W) {1'b0}}, fraction_reg}),
+      .product     (product)
+  );
 
   // ROUND AND ADD
-  // The blend never leaves the span of its two inputs, so the top bits of the
-  // sum are sign copies and are dropped with the rounded-off fraction.
-  // The rounding half sits in the zero bits below the scaled low value.
+  // The rounding half sits in the zero bits below the scaled low value, and
+  // the blend never leaves the span of its inputs, so the top bits of the sum
+  // are sign copies.
   wire [SUM_W-1:0] low_rounded = {
-    {(SUM_W - VALUE_W - FRACTION_W) {low_2_reg[VALUE_W-1]}}, low_2_reg, HALF[FRACTION_W-1:0]
-  };
-  wire [SUM_W-1:0] low_product = {
-    {(SUM_W - LOW_PRODUCT_W) {product_low_reg[LOW_PRODUCT_W-1]}}, product_low_reg
-  };
-  wire [SUM_W-1:0] high_product = {
-    {(SUM_W - HIGH_PRODUCT_W - LOW_W) {product_high_reg[HIGH_PRODUCT_W-1]}},
-    product_high_reg,
-    {LOW_W{1'b0}}
+    {(SUM_W - VALUE_W - FRACTION_W) {low_reg[VALUE_W-1]}}, low_reg, HALF
   };
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SUM_W-1:0] sum = low_rounded + low_product + high_product;
+  wire [SUM_W-1:0] sum = low_rounded + product;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

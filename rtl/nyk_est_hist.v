@@ -2,29 +2,28 @@
 `include "nyk_defs.vh"
 
 module nyk_est_hist (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire [`NYK_LLR_BUS_W-1:0] s_llr_data,
-    input  wire                      s_llr_valid,
-    input  wire                      frame_end,
-    input  wire                      rx_locked,
-    input  wire [   `NYK_LINE_W-1:0] cfg_lane_class,
-    output reg                       snapshot_valid,
-    output reg  [              11:0] snapshot_beats,
-    output reg  [             511:0] snapshot_bins,   // bin b at bits 16b+15..16b
-    output wire [              11:0] window_beats
+    input  wire                                    clk,
+    input  wire                                    rst,
+    input  wire [              `NYK_LLR_BUS_W-1:0] s_llr_data,
+    input  wire                                    s_llr_valid,
+    input  wire                                    frame_end,
+    input  wire                                    rx_locked,
+    input  wire [                 `NYK_LINE_W-1:0] cfg_lane_class,
+    output reg                                     snapshot_valid,
+    output reg  [             `NYK_EST_BEAT_W-1:0] snapshot_beats,
+    output reg  [`NYK_EST_BINS*`NYK_EST_BIN_W-1:0] snapshot_bins    // bin b at bits 16b+15..16b
 );
 
   localparam LANES = `NYK_LINE_W;
   localparam LLR_W = `NYK_LLR_W;
   localparam MAG_W = 4;
   localparam BIN_INDEX_W = MAG_W + 1;  // class above magnitude
-  localparam BINS = 32;
-  localparam BIN_W = 16;
+  localparam BINS = `NYK_EST_BINS;
+  localparam BIN_W = `NYK_EST_BIN_W;
   localparam HALF_LANES = LANES / 2;
   localparam HALF_W = 4;
   localparam COUNT_W = 5;
-  localparam BEAT_W = 12;
+  localparam BEAT_W = `NYK_EST_BEAT_W;
   localparam [BEAT_W-1:0] BEAT_LIMIT = {BEAT_W{1'b1}};
 
   integer lane;
@@ -195,7 +194,5 @@ module nyk_est_hist (
       end
     end
   end
-
-  assign window_beats = beats_reg;
 
 endmodule

@@ -1,17 +1,20 @@
 // Pipelined base-2 logarithm in 1/1024 octave, three cycles from operand to result.
 `include "nyk_defs.vh"
 
-module nyk_est_log (
-    input  wire        clk,
-    input  wire [39:0] operand,
-    output wire [ 6:0] log_index,  // to the shared log table
-    input  wire [ 9:0] log_value,
-    output reg  [15:0] result
+module nyk_est_log #(
+    parameter VALUE_W    = 40,
+    parameter FRACTION_W = 7,   // table index bits
+    parameter TABLE_W    = 10,  // 1/1024 octave
+    parameter RESULT_W   = 16
+) (
+    input  wire                  clk,
+    input  wire [   VALUE_W-1:0] operand,
+    output wire [FRACTION_W-1:0] log_index,  // to the shared log table
+    input  wire [   TABLE_W-1:0] log_value,
+    output reg  [  RESULT_W-1:0] result
 );
 
-  localparam VALUE_W = 40;
-  localparam POSITION_W = 6;
-  localparam FRACTION_W = 7;
+  localparam POSITION_W = RESULT_W - TABLE_W;
   localparam [POSITION_W-1:0] TOP_BIT = VALUE_W - 1;
 
   integer bit_index;

@@ -27,6 +27,7 @@ rtl/nyk_dec.v
 rtl/nyk_est_hist.v
 rtl/nyk_est_log.v
 rtl/nyk_est_table.v
+rtl/nyk_est_multiply.v
 rtl/nyk_est_blend.v
 rtl/nyk_est_frame.v
 rtl/nyk_est.v

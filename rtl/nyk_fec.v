@@ -51,7 +51,7 @@ module nyk_fec #(
 );
 
   localparam HUNT_W = 5;
-  localparam ESTIMATE_W = 16;
+  localparam ESTIMATE_W = `NYK_ESTIMATE_W;
   localparam CHECK_COUNT_W = 14;
 
   // ENCODER
@@ -161,10 +161,6 @@ module nyk_fec #(
   wire [`NYK_RATE_W-1:0] our_request;
   wire [ESTIMATE_W-1:0] estimate;
   wire estimate_valid;
-  // The update strobe only serves testbenches.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *) wire estimate_update;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // UNITS
   nyk_enc #(
@@ -355,8 +351,7 @@ module nyk_fec #(
       .cfg_hysteresis(cfg_hysteresis),
       .our_request(our_request),
       .estimate(estimate),
-      .estimate_valid(estimate_valid),
-      .estimate_update(estimate_update)
+      .estimate_valid(estimate_valid)
   );
 
   nyk_out #(

@@ -2,34 +2,41 @@
 `include "nyk_defs.vh"
 
 module nyk_est_checker #(
-    parameter LIFT = `NYK_LIFT
+    parameter LIFT = `NYK_LIFT,
+    parameter TRACK_W = 19,
+    parameter TRACK_COUNT_W = 5
 ) (
     input logic clk,
     input logic rst,
 
-    input logic                   s_llr_valid,
-    input logic                   frame_end,
-    input logic                   rx_locked,
-    input logic [`NYK_RATE_W-1:0] our_request,
-    input logic [           15:0] estimate,
-    input logic                   estimate_valid,
-    input logic                   estimate_update,
+    input logic                       s_llr_valid,
+    input logic                       frame_end,
+    input logic                       rx_locked,
+    input logic [    `NYK_RATE_W-1:0] our_request,
+    input logic [`NYK_ESTIMATE_W-1:0] estimate,
+    input logic                       estimate_valid,
 
     // Internal state
-    input logic         snapshot_valid,
-    input logic [ 11:0] snapshot_beats,
-    input logic [511:0] snapshot_bins,
-    input logic [ 11:0] window_beats,
-    input logic         result_valid,
-    input logic         frame_busy,
-    input logic [ 18:0] track,
-    input logic [  4:0] track_count
+    input logic                                    estimate_update,
+    input logic                                    snapshot_valid,
+    input logic [             `NYK_EST_BEAT_W-1:0] snapshot_beats,
+    input logic [`NYK_EST_BINS*`NYK_EST_BIN_W-1:0] snapshot_bins,
+    input logic [             `NYK_EST_BEAT_W-1:0] window_beats,
+    input logic                                    result_valid,
+    input logic                                    frame_busy,
+    input logic [                     TRACK_W-1:0] track,
+    input logic [               TRACK_COUNT_W-1:0] track_count
 );
 
   localparam int CLOSE_SPACING_MIN = 128;
   localparam int LATENCY_MAX = 96;
   localparam int SINCE_MAX = 255;
-  localparam logic [11:0] BEAT_LIMIT = 12'hFFF;
+  localparam int BEAT_W = `NYK_EST_BEAT_W;
+  localparam int BIN_W = `NYK_EST_BIN_W;
+  localparam int BINS = `NYK_EST_BINS;
+  localparam int VALUE_W = `NYK_ESTIMATE_W;
+  localparam logic [BEAT_W-1:0] BEAT_LIMIT = '1;
+  localparam logic [TRACK_COUNT_W-1:0] TRACK_COUNT_MAX = '1;
   localparam logic [`NYK_RATE_W-1:0] RATE_LOWEST = `NYK_RATE_RESET;
   localparam int TRACK_LIMIT = 163840;
   localparam int LANES = `NYK_LINE_W;
@@ -53,15 +60,15 @@ module nyk_est_checker #(
   end
 
   // PREVIOUS CYCLE
-  logic                   after_reset;
-  logic                   locked_before;
-  logic                   update_before;
-  logic                   result_before;
-  logic                   busy_before;
-  logic [           15:0] estimate_before;
-  logic [`NYK_RATE_W-1:0] request_before;
-  logic [           11:0] beats_before;
-  logic [            4:0] count_before;
+  logic                     after_reset;
+  logic                     locked_before;
+  logic                     update_before;
+  logic                     result_before;
+  logic                     busy_before;
+  logic [      VALUE_W-1:0] estimate_before;
+  logic [  `NYK_RATE_W-1:0] request_before;
+  logic [       BEAT_W-1:0] beats_before;
+  logic [TRACK_COUNT_W-1:0] count_before;
 
   always_ff @(posedge clk) begin
     after_reset     <= rst;
@@ -104,7 +111,7 @@ module nyk_est_checker #(
   // OUTPUTS AFTER RESET
   outputs_after_reset :
   assert property (@(posedge clk) disable iff (rst) after_reset |->
-      !estimate_update && !estimate_valid && estimate == 16'd0 && our_request == RATE_LOWEST)
+      !estimate_update && !estimate_valid && estimate == '0 && our_request == RATE_LOWEST)
   else $error("estimator outputs not at their reset values");
 
   outputs_known :
@@ -143,24 +150,24 @@ module nyk_est_checker #(
   // BEAT COUNTER SATURATION
   beats_count_or_clear :
   assert property (@(posedge clk) running |->
-      window_beats == 12'd0 || window_beats == beats_before || window_beats == beats_before + 12'd1)
+      window_beats == '0 || window_beats == beats_before || window_beats == beats_before + 1'b1)
   else $error("beat counter jumped from %0d to %0d", beats_before, window_beats);
 
   beats_saturate :
   assert property (@(posedge clk)
-      running && beats_before == BEAT_LIMIT |-> window_beats inside {BEAT_LIMIT, 12'd0})
+      running && beats_before == BEAT_LIMIT |-> window_beats inside {BEAT_LIMIT, '0})
   else $error("beat counter wrapped past %0d", BEAT_LIMIT);
 
   beats_clear_unlocked :
-  assert property (@(posedge clk) disable iff (rst) !rx_locked |-> ##4 window_beats == 12'd0)
+  assert property (@(posedge clk) disable iff (rst) !rx_locked |-> ##4 window_beats == '0)
   else $error("beat counter not held at zero out of lock");
 
   // BIN TOTAL
   // Below the beat limit the 32 bins hold exactly 16 counts per beat, so no
   // bin of a window that is used has wrapped.
-  function automatic int bin_total(input logic [511:0] histogram);
+  function automatic int bin_total(input logic [BINS*BIN_W-1:0] histogram);
     int total = 0;
-    for (int index = 0; index < 32; index++) total += int'(histogram[16*index+:16]);
+    for (int index = 0; index < BINS; index++) total += int'(histogram[BIN_W*index+:BIN_W]);
     return total;
   endfunction
 
@@ -184,7 +191,7 @@ module nyk_est_checker #(
 
   track_count_saturates :
   assert property (@(posedge clk) running |-> track_count == count_before ||
-      (track_count == count_before + 5'd1 && count_before != 5'd31))
+      (track_count == count_before + 1'b1 && count_before != TRACK_COUNT_MAX))
   else $error("tracker count went from %0d to %0d", count_before, track_count);
 
   track_moves_in_frame :
@@ -211,8 +218,30 @@ module nyk_est_checker #(
   request_lowered :
   cover property (@(posedge clk) rx_locked && $past(rx_locked) && our_request > $past(our_request));
   tracker_settled :
-  cover property (@(posedge clk) track_count == 5'd31);
+  cover property (@(posedge clk) track_count == TRACK_COUNT_MAX);
   beat_in_pulse_cycle :
   cover property (@(posedge clk) honoured && s_llr_valid);
 
 endmodule
+
+bind nyk_est nyk_est_checker #(
+    .LIFT(LIFT)
+) u_nyk_est_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .s_llr_valid    (s_llr_valid),
+    .frame_end      (frame_end),
+    .rx_locked      (rx_locked),
+    .our_request    (our_request),
+    .estimate       (estimate),
+    .estimate_valid (estimate_valid),
+    .estimate_update(update_reg),
+    .snapshot_valid (snapshot_valid),
+    .snapshot_beats (snapshot_beats),
+    .snapshot_bins  (snapshot_bins),
+    .window_beats   (u_hist.beats_reg),
+    .result_valid   (result_valid),
+    .frame_busy     (u_frame.busy_reg),
+    .track          (u_frame.track_reg),
+    .track_count    (u_frame.track_count_reg)
+);

@@ -1,10 +1,8 @@
 // Binds the unit checkers that have no bind statement of their own.
 
-// The encoder, sync, decoder and register checkers are bound in their own
-// files.
+// The encoder, sync, decoder, estimator and register checkers are bound in
+// their own files.
 
 bind nyk_buf nyk_buf_checker #(.LIFT(LIFT)) u_nyk_buf_checker (.*);
-
-bind nyk_est nyk_est_checker #(.LIFT(LIFT)) u_nyk_est_checker (.*);
 
 bind nyk_out nyk_out_checker #(.LIFT(LIFT)) u_nyk_out_checker (.*);

@@ -39,20 +39,22 @@ module tb_nyk_est #(
   nyk_est #(
       .LIFT(LIFT)
   ) dut (
-      .clk            (clk),
-      .rst            (rst),
-      .s_llr_data     (s_llr_data),
-      .s_llr_valid    (s_llr_valid),
-      .frame_end      (frame_end),
-      .rx_locked      (rx_locked),
-      .cfg_lane_class (cfg_lane_class),
-      .cfg_threshold  (cfg_threshold),
-      .cfg_hysteresis (cfg_hysteresis),
-      .our_request    (our_request),
-      .estimate       (estimate),
-      .estimate_valid (estimate_valid),
-      .estimate_update(estimate_update)
+      .clk           (clk),
+      .rst           (rst),
+      .s_llr_data    (s_llr_data),
+      .s_llr_valid   (s_llr_valid),
+      .frame_end     (frame_end),
+      .rx_locked     (rx_locked),
+      .cfg_lane_class(cfg_lane_class),
+      .cfg_threshold (cfg_threshold),
+      .cfg_hysteresis(cfg_hysteresis),
+      .our_request   (our_request),
+      .estimate      (estimate),
+      .estimate_valid(estimate_valid)
   );
+
+  // The update strobe is internal to the unit.
+  assign estimate_update = dut.update_reg;
 
   string data_dir;
   int cycles = 0;
