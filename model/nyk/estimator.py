@@ -14,10 +14,33 @@ LOG_INDEX_BITS = est_table.LOG_INDEX_BITS
 TRACK_FRACTION = 8         # extra fraction bits of the scale tracker
 TRACK_SHIFT_MAX = 5        # averaging constant 1/32 once settled
 TRACK_COUNT_MAX = 31
+FRAME_END_SPACING = 128    # cycles from one honoured frame end to the next
 ERROR_LIMIT = 32767
 TRACK_LOW = est_table.ROW_BASE << TRACK_FRACTION
 TRACK_HIGH = (est_table.ROW_BASE + ((est_table.ROWS - 1) << est_table.ROW_SHIFT)) << TRACK_FRACTION
 RATE_LOWEST = 8
+
+
+class FrameEnds:
+    """Which frame_end pulses close a window, cycle by cycle.
+
+    A pulse is honoured while locked unless another one was honoured in the
+    127 cycles before it. Reset forgets the last one.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.last = None
+
+    def honoured(self, cycle, frame_end, locked):
+        if not (frame_end and locked):
+            return False
+        if self.last is not None and cycle - self.last < FRAME_END_SPACING:
+            return False
+        self.last = cycle
+        return True
 
 
 def magnitude(value):

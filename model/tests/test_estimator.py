@@ -141,6 +141,20 @@ def test_skipped_windows():
     assert state.track == track
 
 
+def test_frame_end_spacing():
+    # Pulses 1, 127 and 128 cycles after an honoured one, with lock and reset
+    ends = estimator.FrameEnds()
+    assert ends.honoured(1000, True, True)
+    assert not ends.honoured(1001, True, True)
+    assert not ends.honoured(1127, True, True)
+    assert ends.honoured(1128, True, True)
+    assert not ends.honoured(1300, True, False)
+    assert not ends.honoured(1400, False, True)
+    assert ends.honoured(1500, True, True)
+    ends.reset()
+    assert ends.honoured(1501, True, True)
+
+
 def test_outside_leaves_tracker():
     rng = np.random.default_rng(16)
     state = estimator.Estimator()
