@@ -17,6 +17,7 @@ COVERAGE_NEEDED = {
     "outside": {"outside": 8},
     "lane_class": {"skipped": 1},
     "tracker_limits": {"track_high": 1, "track_low": 2},
+    "close_ends": {"ignored": 136},
 }
 
 

@@ -18,7 +18,7 @@ LANES = 16
 FRAME_LIFT = 256
 INFO_BITS = 24 * FRAME_LIFT
 LATENCY_MAX = 96
-PULSE_SPACING_MIN = 128
+PULSE_SPACING_MIN = estimator.FRAME_END_SPACING
 RESET_CYCLES = 8
 TAIL_CYCLES = 200
 DEFAULT_THRESHOLDS = (0x0D80, 0x0D12, 0x0CAC, 0x0C6F, 0x0C35, 0x0C00, 0x0BCD, 0x0B9E)
@@ -167,10 +167,11 @@ def reference(stim, lift):
     """
     model = estimator.Estimator(lift)
     recommender = estimator.Recommender(DEFAULT_THRESHOLDS, DEFAULT_HYSTERESIS)
+    ends = estimator.FrameEnds()
     window = []
     updates = []
     skipped = []
-    last_pulse = None
+    ignored = []
     segments = [[]]     # honoured windows since each reset, for estimate_frames
     cycles = len(stim)
     for n in range(cycles):
@@ -179,8 +180,8 @@ def reference(stim, lift):
                 segments.append([])
             model.reset()
             recommender.unlock()
+            ends.reset()
             window = []
-            last_pulse = None
             for update in updates:
                 if update["reset"] is None and update["pulse"] < n <= update["pulse"] + LATENCY_MAX:
                     update["reset"] = n
@@ -193,10 +194,10 @@ def reference(stim, lift):
             window.append((stim.data[n], stim.lane_class[n]))
         if not stim.frame_end[n]:
             continue
+        if not ends.honoured(n, stim.frame_end[n], stim.locked[n]):
+            ignored.append(n)
+            continue
 
-        if last_pulse is not None and n - last_pulse < PULSE_SPACING_MIN:
-            raise StimulusError(f"honoured pulses at {last_pulse} and {n}")
-        last_pulse = n
         beats = len(window)
         rows_of_window = [row for row, _ in window]
         masks = {mask for _, mask in window}
@@ -247,7 +248,7 @@ def reference(stim, lift):
                         "reset": None, "hysteresis_decides": hysteresis_decides,
                         "outside": outside})
     cross_check(segments, lift)
-    return updates, skipped
+    return updates, skipped, ignored
 
 
 def cross_check(segments, lift):
@@ -470,6 +471,48 @@ def case_outside(stim, source, args):
         steady(stim, source, snr, 1.0, 2)
 
 
+def case_close_ends(stim, source, args):
+    steady(stim, source, 12.4, 1.0, 34)
+
+    def window(rows, extra, idle=0, idle_extra=()):
+        """Idle cycles, then beats, with pulses on the given cycles and the last beat."""
+        rows = np.asarray(rows, dtype=np.int64).reshape(-1, LANES)
+        for index in range(idle):
+            stim.cycle(frame_end=int(index in idle_extra))
+        for index, row in enumerate(rows):
+            last = index == len(rows) - 1
+            stim.cycle(row, valid=1, frame_end=int(last or idle + index in extra))
+
+    def rows():
+        return source.frame(12.4, 1.0, 8).reshape(-1, LANES)
+
+    # Pulses 1, 2, 64 and 127 cycles after the last honoured one are ignored,
+    # and the window runs on to its own end
+    window(rows(), (0, 1, 63, 126))
+    window(rows(), ())
+
+    # Closest honoured spacing, then pulses in every cycle up to it
+    window(rows()[:PULSE_SPACING_MIN], ())
+    window(rows(), range(PULSE_SPACING_MIN - 1))
+    window(rows(), ())
+
+    # Ignored pulses while no beat is valid, and one 128 cycles on with no beat
+    window(rows(), (), idle=60, idle_extra=(0, 30, 59))
+    for index in range(PULSE_SPACING_MIN):
+        stim.cycle(frame_end=int(index == PULSE_SPACING_MIN - 1))
+    window(rows(), (5, 100))
+
+    # A pulse out of lock does not restart the spacing, so a pulse 27 cycles
+    # after it and 128 after the last honoured one closes a window
+    window(rows(), ())
+    stim.idle(LATENCY_MAX + 4)
+    stim.locked_level = 0
+    stim.cycle(frame_end=1)
+    stim.locked_level = 1
+    window(rows(), (PULSE_SPACING_MIN - LATENCY_MAX - 6,))
+    steady(stim, source, 12.4, 1.0, 3)
+
+
 CASES = {
     "steady_8db": lambda s, src, a: case_steady(s, src, a, 8.0, 1.0),
     "steady_12db": lambda s, src, a: case_steady(s, src, a, 12.0, 1.0),
@@ -487,10 +530,11 @@ CASES = {
     "tracker_limits": case_tracker_limits,
     "gaps": case_gaps,
     "outside": case_outside,
+    "close_ends": case_close_ends,
 }
 
 
-def coverage(updates, skipped):
+def coverage(updates, skipped, ignored):
     """How often the stimulus reaches the rules that a case is meant to exercise."""
     up = down = held = 0
     previous = 8
@@ -505,6 +549,7 @@ def coverage(updates, skipped):
             "reset": sum(u["reset"] is not None for u in updates),
             "outside": sum(u["outside"] for u in updates),
             "skipped": len(skipped),
+            "ignored": len(ignored),
             "beat_limit": sum(s["beats"] >= estimator.BEAT_LIMIT for s in skipped),
             "track_high": sum(u["track"] == estimator.TRACK_HIGH for u in updates),
             "track_low": sum(u["track"] == estimator.TRACK_LOW for u in updates)}
@@ -527,7 +572,7 @@ def main():
     CASES[args.case](stim, source, args)
     stim.idle(TAIL_CYCLES)
 
-    updates, skipped = reference(stim, args.lift)
+    updates, skipped, ignored = reference(stim, args.lift)
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "stimulus.hex"), "w") as handle:
         handle.write("\n".join(stim.words()) + "\n")
@@ -542,7 +587,8 @@ def main():
         "unlocked": [n for n in range(len(stim)) if not stim.locked[n] and not stim.rst[n]],
         "updates": updates,
         "skipped": skipped,
-        "coverage": coverage(updates, skipped),
+        "ignored": ignored,
+        "coverage": coverage(updates, skipped, ignored),
     }
     with open(os.path.join(args.out, "expected.json"), "w") as handle:
         json.dump(expected, handle)
