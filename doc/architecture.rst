@@ -604,6 +604,10 @@ lanes pack the same way (lane 1 in the upper half).
        ``check_iterations``, ``m_info_tdata``, ``m_info_tvalid``,
        ``m_info_tlast``, ``m_info_tuser``, ``ev_frame_delivered``,
        ``ev_frame_uncorrectable``
+   * - ``nyk_est``
+     - ``s_llr_data``, ``s_llr_valid``, ``frame_end`` (from ``close_valid``),
+       ``rx_locked``, ``cfg_lane_class``, ``cfg_threshold``,
+       ``cfg_hysteresis``, ``our_request``, ``estimate``, ``estimate_valid``
    * - ``nyk_csr``
      - every ``s_axil_`` port, ``irq``, the ``cfg_`` outputs, the status
        inputs ``rx_locked``, ``rx_rate``, ``tx_rate``, ``tx_next``,
@@ -611,8 +615,12 @@ lanes pack the same way (lane 1 in the upper half).
        ``estimate_valid``, every ``ev_`` pulse above, ``check_done``,
        ``check_corrected``, ``check_bits``, ``check_iterations``
 
-Until ``nyk_est`` is built the top drives ``our_request`` with 8 and
-``estimate_valid`` low.
+``nyk_est`` writes ``estimate`` 55 cycles after the ``close_valid`` that
+ends the window and moves ``our_request`` one cycle later, so a frame end
+reaches the request well inside the 96 cycles that ``doc/estimator.rst``
+allows. The encoder samples ``our_request`` 4 cycles before each frame start,
+and ``nyk_csr`` shows ``estimate`` and ``estimate_valid`` one cycle late, so
+neither depends on the exact latency.
 
 Shared small modules
 --------------------

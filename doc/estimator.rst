@@ -84,14 +84,14 @@ Ports
      - out
      - 1
      - ESTIMATE.VALID
-   * - ``estimate_update``
-     - out
-     - 1
-     - One-cycle pulse when ``estimate`` is written (added so that a
-       testbench sees every estimate, also a repeated value)
 
 The unit has the parameter ``LIFT`` like every unit. It only sets the minimum
 class count below.
+
+The cycle in which ``estimate`` is written is the update cycle of that
+estimate. It is marked inside the unit by ``update_reg``, which the bound
+checker and the unit testbench read, so a repeated value is still seen as a
+new estimate.
 
 Histogram
 ---------
@@ -274,27 +274,24 @@ Then, unless the point is outside:
 
 An outside point (Es/N0 above about 17 dB, or below about 4 dB) leaves T
 and m unchanged, because the table cannot tell the scale there. A skipped
-window changes nothing at all, and neither ``estimate_update`` nor the
-recommender acts.
+window changes nothing at all. It has no update cycle, and the recommender
+does not act.
 
 Timing
 ------
 
-``estimate``, ``estimate_valid`` and ``estimate_update`` change together, at
+``estimate`` and ``estimate_valid`` change together in the update cycle, at
 most 96 cycles after the honoured ``frame_end`` pulse. ``our_request``
-changes in the same cycle or the next. The pipeline may take about one
-32-bit add and at most one 16 by 16 multiply per stage. Wider products (n_a
-S2_a, S1_a\ :sup:`2`) are built from 16 by 16 partial products over several
-stages. The moments can be summed serially over the 16 bins, the five
-logarithms can share one unit, and the four grid points can be read from one
-table instance in turn, since a window lasts at least 456 cycles.
+changes in the same cycle or the next. The frame processing may hold at most
+one 16 by 16 multiply per stage, with no add wider than about 32 bits after
+it, and the moments, the five logarithms and the four grid points can be
+taken in turn, since a window lasts at least 456 cycles.
 
 ``estimate_valid`` is low after reset and goes high with the first
 estimate. In every cycle in which ``rx_locked`` is low it is cleared, and c
-is set to 8. An estimate that completes in such a cycle is still written to
-``estimate`` with its ``estimate_update`` pulse and still updates the
-tracker, but it sets neither ``estimate_valid`` nor c. ``estimate`` keeps its
-last value.
+is set to 8. An estimate whose update cycle falls in such a cycle is still
+written to ``estimate`` and still updates the tracker, but it sets neither
+``estimate_valid`` nor c. ``estimate`` keeps its last value.
 
 Recommender
 -----------
@@ -311,14 +308,47 @@ Reset
 -----
 
 Reset clears the bins, the snapshot, the beat counter, T and m, sets
-``estimate`` to zero, ``estimate_valid`` and ``estimate_update`` low and c
-to 8. Beats and pulses in reset cycles are ignored. A frame still being
+``estimate`` to zero, ``estimate_valid`` low and c to 8. Beats and pulses in reset cycles are ignored. A frame still being
 processed when reset comes is dropped, with no update and no change of T.
 
-The recommender uses the committed thresholds and hysteresis of the
-``estimate_update`` cycle, and a beat is counted in a cycle where both
-``s_llr_valid`` and ``rx_locked`` are high. In the RTL an estimate lands 46
-cycles after its pulse and ``our_request`` one cycle later.
+The recommender uses the committed thresholds and hysteresis of the update
+cycle, and a beat is counted in a cycle where both ``s_llr_valid`` and
+``rx_locked`` are high.
+
+Frame processing in the RTL
+---------------------------
+
+The snapshot is taken 4 cycles after the honoured pulse, and the frame
+processing (``nyk_est_frame``) then runs a fixed sequence of 64 steps, one a
+cycle. Every step holds at most one add, subtract or compare per value, of
+27 bits at most, and no step holds a product:
+
+* The 16 levels are read from 15 down to 0, two classes at a time, into
+  three running sums that each lag the one before by a step: the count
+  T_k of levels k and above, W_k = T_15 + ... + T_k, and the sum of W_15 to
+  W_1. Then n = T_0, S1 = W_1, and the last sum is (S2 + S1)/2.
+* n_a S2_a, S1_a\ :sup:`2`, the blends and e G come from a sequential
+  radix-4 Booth multiplier (``nyk_est_multiply``), one digit and one add a
+  cycle. V is then subtracted in two 20-bit halves.
+* The four grid points are read from the one table in turn, both rows are
+  blended at once and the row blend follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycles after the honoured pulse
+   * - Snapshot
+     - 4
+   * - Update cycle (``estimate`` written)
+     - 55
+   * - ``our_request`` moved
+     - 56
+   * - Tracker written, frame processing done
+     - 69
+
+The tracker is therefore written well before the next honoured pulse, at
+least 128 cycles later, can use it.
 
 Default thresholds
 ------------------
