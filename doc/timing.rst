@@ -46,12 +46,11 @@ top is synthesized in one run.
 Results
 -------
 
-The design misses 600 MHz. The first run missed by 17 ps (1.0% of the
-period), and after the two failing paths below were pipelined the second run
-missed by 18 ps. Both misses are in the estimator. After these two attempts
-the miss is listed as a known issue with its best figure, -17 ps. The tables
-in this section are those of the first run, and `Second run`_ gives the
-figures after the pipelining.
+The design meets 600 MHz. The run with the sequenced estimator (third run)
+meets the clock with 5 ps to spare over the whole design, across the units.
+Its latest path is inside ``nyk_csr``, from ``increment_reg[9][0]`` to
+``g_counter[9].event_counter.count_reg[0]``, which was already at +4.8 ps in
+the earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -75,23 +74,23 @@ figures after the pipelining.
      - 4,212
      - +1.8
    * - ``nyk_buf``
-     - 68,952
+     - 68,953
      - 10,974
      - 408
-     - 44,192
-     - -13.7
+     - 44,191
+     - -13.9
    * - ``nyk_dec``
-     - 327,302
-     - 58,788
+     - 326,509
+     - 58,784
      - 538
-     - 112,790
-     - -23.3
+     - 112,715
+     - -22.2
    * - ``nyk_est``
-     - 16,008
-     - 2,790
+     - 16,127
+     - 3,119
      - 0
-     - 2,225
-     - +9.2
+     - 2,244
+     - +7.5
    * - ``nyk_out``
      - 4,546
      - 658
@@ -105,23 +104,36 @@ figures after the pipelining.
      - 781
      - +4.8
    * - Top (``nyk_fec``)
-     - 459,729
-     - 86,379
+     - 459,056
+     - 86,704
      - 956
-     - 168,061
-     - -17
+     - 168,003
+     - +5
 
 Cells include the macros. Of the top's area, 102,293 um2 are register files
-and 65,768 um2 standard cells. The decoder holds 71% of the cells, and
-``nyk_dec_cnu`` alone (256 copies) about 31% of the gates.
+and 65,710 um2 standard cells. The decoder holds 71% of the cells.
 
-The slacks of ``nyk_buf`` and ``nyk_dec`` come from flops that drive a unit
-output with no logic behind them (``chk_rd_post_a`` of ``nyk_buf_read``,
-``dec_wr_valid`` and ``dec_wr_enable_a`` of the lanes). Synthesis gave these
-borders less time than the flop needs, because the unit on the other side
-uses most of the cycle. They are not real paths of their own: the worst
-path across units is the estimator path of the top. The worst paths inside
-the units are:
+The estimator's own worst path now runs from the step counter
+(``u_frame.step_reg[3]``) through the operand select of the row blend into
+``u_frame.u_near_snr.difference_reg[15]``, 24 cells, most of them a 17-bit
+ripple subtract. Synthesis builds such an add as small as the period allows,
+so a few picoseconds of slack do not mean deep logic here. Every product of
+the unit is now built one Booth digit a cycle, and no path holds a
+multiplier.
+
+The negative slacks of ``nyk_buf`` and ``nyk_dec`` are those of the units
+alone. They come from flops that drive a unit output with no logic behind
+them, to which synthesis gave less time than the flop needs, because the unit
+on the other side uses most of the cycle:
+
+* ``nyk_buf``: ``u_read.chk_post_b_reg[277]`` to ``chk_rd_post_b[277]``,
+  -13.9 ps, and the other ``chk_rd_post_a`` and ``chk_rd_post_b`` bits,
+* ``nyk_dec``: ``g_lane[1].u_lane.wr_valid`` to ``dec_wr_valid[1]``,
+  -22.2 ps, then ``dec_wr_valid[0]`` and ``dec_wr_enable_a``.
+
+In the timing of the whole design these paths continue into the other unit,
+and every path there, these included, has at least +5 ps, because that is the
+worst slack of the whole. The run reports no figure for them alone.
 
 .. list-table::
    :header-rows: 1
@@ -131,120 +143,52 @@ the units are:
      - End point
      - Depth (cells)
      - Slack (ps)
-   * - ``nyk_dec``
-     - ``g_lane[0].u_lane.wb2_message_live_reg``
-     - ``g_lane[0].u_lane.wr_post_b[1344]``
-     - 22
-     - -14.5
    * - ``nyk_csr``
      - ``increment_reg[9][0]``
      - ``g_counter[9].event_counter.count_reg[0]``
      - 30
      - +4.8
+   * - ``nyk_est``
+     - ``u_frame.step_reg[3]``
+     - ``u_frame.u_near_snr.difference_reg[15]``
+     - 24
+     - +7.5
    * - ``nyk_sync``
      - ``u_hunter.result_seq[1]``
      - ``u_tracker.header_seq_reg[11]``
      - 24
      - +8.1
-   * - ``nyk_est``
-     - ``u_frame.gain_reg[1]``
-     - ``u_frame.step_product_reg[26]``
-     - 33
-     - +9.2
    * - ``nyk_enc``
      - ``parity_engine.rotator.g_stage[1].valid_reg``
      - ``parity_engine.pivot_reg[106]``
      - 7
      - +15.2
-   * - ``nyk_buf``
-     - ``u_read.out_select_a_reg[3]``
-     - ``u_read.out_post_reg[677]``
-     - 9
-     - +243.9
-   * - ``nyk_out``
-     - ``read_shift_reg[1][0]``
-     - ``rotate_low_reg[221]``
-     - 8
-     - +481.8
+   * - ``nyk_dec``
+     - ``g_lane[0].u_lane.q_free_reg[1]``
+     - ``u_issue.pending_reg[93]``
+     - 29
+     - +15.6
 
 Synthesis sizes cells down until a path just meets its time, so slacks of a
-few picoseconds are normal here and do not by themselves mean deep logic.
+few picoseconds are normal here. The margin of the whole is small, and layout
+adds wire delay that the estimate only approximates, so the ``nyk_csr``
+counter path is the first to watch after layout.
 
-Failing paths
--------------
+Earlier runs
+------------
 
-Two paths fail, both by about 1% of the period. That is within the spread
-between the estimate and a layout, but layout adds wire delay the estimate
-only approximates, so both should be shortened in the RTL before layout.
+The first run missed the clock by 17 ps and the second by 18 ps, both in the
+estimator's per-frame arithmetic. The first failing path was the product
+``error_reg * gain_reg`` into ``step_product_reg`` (33 cells). The second
+run split that product and the variance sum over more steps, and the miss
+moved to the next product, ``gain_reg`` to ``step_low_reg``. The same run
+pipelined the decoder write-back (``wb2_message_live_reg`` to ``wr_post_b``,
+-14.5 ps in the first run), which now has +30.2 ps.
 
-* Estimator, ``u_est.u_frame.gain_reg`` to ``u_est.u_frame.step_product_reg``,
-  33 cells, -17 ps in the whole design (+9.2 ps in the unit alone). The
-  signed product ``error_reg * gain_reg`` is formed in one cycle and its
-  partial products and carry chain make up the whole path. The next worst
-  paths of the unit are of the same kind: the variance sum (from
-  ``partial_part_reg`` through the shifted ``term`` into the 40-bit
-  ``variance_reg``, 32 cells, +16.3 ps) and the product ``term2_reg`` (bin
-  count times ``square_reg``, 27 cells, +26.1 ps). We suggest splitting each
-  product over two cycles, registering two half-width partial products and
-  adding them in the next state of the sequence, and registering ``term``
-  ahead of the variance sum. The estimator runs once a frame, so the extra
-  cycles cost no throughput.
-* Decoder write-back, ``u_dec.g_lane[0].u_lane.wb2_message_live_reg`` to
-  ``wr_post_b``, 22 cells, -14.5 ps. The select ``wb2_message_live_reg`` picks
-  the message of all 256 lanes (4,096 bits), so its tree of buffers takes
-  about 330 ps before the edge compare, the magnitude choice and the 8-bit
-  saturating sum ``sat(Q + R_new)``. We suggest moving the three-way choice
-  of ``message_data`` into write-back stage 1 and registering the chosen
-  message, so stage 2 starts from a register. Copies of
-  ``wb2_message_live_reg`` and ``wb2_q_bypass_reg`` for each group of lanes
-  would also do, at less area but with less gain.
-
-Second run
-----------
-
-Both paths were pipelined in the RTL. The decoder lanes now pick the
-write-back message in stage 1 and register it, and the estimator splits its
-products and the variance sum over more steps of its sequence, with its
-estimate still landing 46 cycles after the frame end. The decoder path is
-gone, but each cut in the estimator moved the miss to another of its
-arithmetic paths.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst slack (ps)
-     - Worst path
-   * - ``nyk_enc``
-     - +15.2
-     - unchanged
-   * - ``nyk_sync``
-     - +1.8
-     - unchanged
-   * - ``nyk_buf``
-     - -13.9
-     - port border, as above
-   * - ``nyk_dec``
-     - -22.2
-     - port border (``dec_wr_valid``). Inside the unit +15.6
-       (``q_free_reg`` to ``u_issue.pending_reg``), write-back +30.2
-   * - ``nyk_est``
-     - +0.9
-     - ``u_frame.gain_reg[1]`` to ``step_low_reg[22]``, 27 cells
-   * - ``nyk_out``
-     - +4.8
-     - unchanged
-   * - ``nyk_csr``
-     - +4.8
-     - unchanged
-   * - Top (``nyk_fec``)
-     - -18
-     - ``u_est.u_frame.gain_reg[1]`` to ``step_low_reg[23]``
-
-The top has 459,345 cells and 168,081 um2. Synthesis builds each estimator
-path just up to the period when it times the unit alone, and timing the
-whole design adds 20 to 60 ps to the deep ones, so further RTL cuts alone
-are unlikely to close it.
+For the third run the estimator's frame processing was redesigned as a
+longer sequence of narrow steps (``doc/estimator.rst``). The estimate now
+lands 55 cycles after the frame end instead of 46, and the unit has 119
+more cells and 329 more registers than in the first run.
 
 What is left out
 ----------------
