@@ -88,10 +88,10 @@ Ports
 The unit has the parameter ``LIFT`` like every unit. It only sets the minimum
 class count below.
 
-The cycle in which ``estimate`` is written is the update cycle of that
-estimate. It is marked inside the unit by ``update_reg``, which the bound
-checker and the unit testbench read, so a repeated value is still seen as a
-new estimate.
+The first cycle in which ``estimate`` shows a new estimate is the update
+cycle of that estimate. It is marked inside the unit by ``update_reg``, which
+the bound checker and the unit testbench read, so that a repeated value is
+still seen as a new estimate.
 
 Histogram
 ---------
@@ -308,8 +308,9 @@ Reset
 -----
 
 Reset clears the bins, the snapshot, the beat counter, T and m, sets
-``estimate`` to zero, ``estimate_valid`` low and c to 8. Beats and pulses in reset cycles are ignored. A frame still being
-processed when reset comes is dropped, with no update and no change of T.
+``estimate`` to zero, ``estimate_valid`` low and c to 8. Beats and pulses
+in reset cycles are ignored. A frame still being processed when reset comes
+is dropped, with no update and no change of T.
 
 The recommender uses the committed thresholds and hysteresis of the update
 cycle, and a beat is counted in a cycle where both ``s_llr_valid`` and
@@ -321,7 +322,8 @@ Frame processing in the RTL
 The snapshot is taken 4 cycles after the honoured pulse, and the frame
 processing (``nyk_est_frame``) then runs a fixed sequence of 64 steps, one a
 cycle. Every step holds at most one add, subtract or compare per value, of
-27 bits at most, and no step holds a product:
+27 bits at most. The only product formed within a step is the 4-bit row
+times the 79 columns of the table. The sequence has three parts:
 
 * The 16 levels are read from 15 down to 0, two classes at a time, into
   three running sums that each lag the one before by a step: the count
@@ -347,8 +349,8 @@ cycle. Every step holds at most one add, subtract or compare per value, of
    * - Tracker written, frame processing done
      - 69
 
-The tracker is therefore written well before the next honoured pulse, at
-least 128 cycles later, can use it.
+The tracker is therefore written long before the next honoured pulse, which
+comes at least 128 cycles later.
 
 Default thresholds
 ------------------
