@@ -12,6 +12,8 @@ sys.path.insert(0, os.path.join(ROOT, "model"))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import code_table  # noqa: E402
+import est_check  # noqa: E402
+import loop_check  # noqa: E402
 import tx_policy  # noqa: E402
 
 ALIGN_WORD = 0x4333BB8682D831EA
@@ -717,6 +719,9 @@ def main():
         check_counters(run, segment, events, report, summary)
         check_status(run, segment, transactions, line_frames, report, summary)
         check_irq(run, segment, transactions, events, report, summary)
+        est_check.check_estimator(run, segment, segment_span(run, segment)[0], transactions,
+                                  line_frames, report, summary)
+        loop_check.check_follow(run, line_frames, info_out, transactions, report, summary)
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)

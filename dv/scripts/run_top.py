@@ -160,6 +160,10 @@ def scenario_lines(case):
     if every:
         for cycle in range(every, case.get("cycles", 20000) - 100, every):
             firmware.append([cycle, "read", "010"])
+    every = case.get("estimate_every")
+    if every:
+        for cycle in range(every // 2, case.get("cycles", 20000) - 100, every):
+            firmware.append([cycle, "read", "014"])
     firmware.sort(key=lambda item: item[0])
     for item in firmware:
         lines.append("fw " + " ".join(str(f) for f in item))

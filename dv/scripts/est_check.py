@@ -1,0 +1,360 @@
+"""Estimator, recommender and our REQUEST against the model, from the port traces."""
+import bisect
+import itertools
+
+import numpy as np
+
+from nyk import estimator
+
+LANES = 16
+MAGNITUDES = 16
+LANE_CLASS_RESET = 0xAAAA
+THRESHOLD_RESET = (0x0D80, 0x0D12, 0x0CAC, 0x0C6F, 0x0C35, 0x0C00, 0x0BCD, 0x0B9E)
+HYSTERESIS_RESET = 0x0080
+REQUEST_UNLOCKED = 8
+CLOSE_SPACING = 128
+# The estimate and its valid flag land at most this long after the pulse.
+LANDING_MAX = 96
+# The encoder samples our request this long before a frame's first beat.
+REQUEST_LEAD = 4
+
+# Cycles from the model's decision to the close pulse and to the change of
+# rx_locked. The specification does not give them, so every value in these
+# ranges is tried and the run must match the model for at least one fixed
+# choice. Confirmed frames may close after their last beat or after the
+# next alignment word, both of which the specification allows.
+LOCK_DELAYS = range(1, 17)
+CLOSE_DELAYS = range(1, 17)
+CLOSE_MODES = ("stamp", "next_header")
+
+
+class Sequence:
+    """Ordered value changes, each known to fall within [earliest, latest]."""
+
+    def __init__(self, initial):
+        self.values = [initial]
+        self.earliest = []
+        self.latest = []
+
+    def add(self, earliest, latest, value):
+        # Keep the latest times in order so that a binary search can be used.
+        if self.latest:
+            latest = max(latest, self.latest[-1])
+        self.values.append(value)
+        self.earliest.append(earliest)
+        self.latest.append(latest)
+
+    def possible(self, first, last):
+        """Values that may be in force at some cycle of [first, last]."""
+        newest = bisect.bisect_right(self.earliest, last)
+        oldest = bisect.bisect_right(self.latest, first)
+        return set(self.values[min(oldest, newest):newest + 1])
+
+
+# REGISTER HISTORY
+def register_history(csr_rows):
+    """LANE_CLASS writes and committed threshold tables, each from the end of its write."""
+    lane_class = [(-1, LANE_CLASS_RESET)]
+    shadow = list(THRESHOLD_RESET) + [HYSTERESIS_RESET]
+    committed = [(-1, tuple(shadow))]
+    for row in csr_rows:
+        if row[3] != "W" or int(row[7]) != 0:
+            continue
+        address, data, strobe, end = int(row[4], 16), int(row[5], 16), int(row[6], 16), int(row[2])
+        mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
+        if address == 0x00C:
+            value = (lane_class[-1][1] & ~mask | data & mask) & 0xFFFF
+            lane_class.append((end, value))
+        elif 0x020 <= address <= 0x03C or address == 0x040:
+            index = 8 if address == 0x040 else (address - 0x020) // 4
+            shadow[index] = (shadow[index] & ~mask | data & mask) & 0xFFFF
+        elif address == 0x044 and data & strobe & 1:
+            committed.append((end, tuple(shadow)))
+    return lane_class, committed
+
+
+def table_at(committed, cycle):
+    table = committed[0][1]
+    for end, value in committed:
+        if end <= cycle:
+            table = value
+    return table
+
+
+def beat_histograms(cycles, llr, lane_class):
+    """Running sum of the 32 bins over the beats, row k holding beats 0..k-1."""
+    masks = np.zeros(len(cycles), dtype=np.int64)
+    for end, value in lane_class:
+        masks[cycles > end] = value
+    classes = (masks[:, None] >> np.arange(LANES)[None, :]) & 1
+    bins = classes * MAGNITUDES + np.minimum(np.abs(llr), 15)
+    counts = np.zeros((len(cycles), 2 * MAGNITUDES), dtype=np.int64)
+    rows = np.repeat(np.arange(len(cycles)), LANES)
+    np.add.at(counts, (rows, bins.reshape(-1)), 1)
+    running = np.zeros((len(cycles) + 1, 2 * MAGNITUDES), dtype=np.int64)
+    np.cumsum(counts, axis=0, out=running[1:])
+    return running
+
+
+# WINDOWS
+def close_points(transactions, cycles, lift):
+    """Per closed frame: its stamp, the cycle of the next alignment word and its decision."""
+    points = []
+    for frame in transactions.closed():
+        bits = 16 * (8 + (28 + frame.rate) * lift // 16)
+        after = (frame.start + bits + 63) // LANES
+        next_header = int(cycles[after]) if after < len(cycles) else None
+        points.append({"stamp": frame.stamp, "decided": frame.decided_cycle,
+                       "confirmed": frame.confirmed, "next_header": next_header})
+    points.sort(key=lambda p: p["decided"])
+    return points
+
+
+def lock_periods(events, delay):
+    periods = []
+    for event in events:
+        if event["kind"] == "locked":
+            periods.append([event["cycle"] + delay, None])
+        elif event["kind"] == "lock_lost" and periods and periods[-1][1] is None:
+            periods[-1][1] = event["cycle"] + delay
+    return periods
+
+
+def hypothesis_windows(points, periods, cycles, mode, confirmed_delay, unconfirmed_delay):
+    """Honoured pulses and the beat range of each window, for one timing choice."""
+    pulses = []
+    for point in points:
+        if point["confirmed"]:
+            reference = point["stamp"] if mode == "stamp" else point["next_header"]
+            if reference is None:
+                continue
+            pulses.append(reference + confirmed_delay)
+        else:
+            pulses.append(point["decided"] + unconfirmed_delay)
+    pulses.sort()
+    windows = []
+    last = None
+    for pulse in pulses:
+        period = next((p for p in periods if p[0] <= pulse and (p[1] is None or pulse < p[1])),
+                      None)
+        if period is None:
+            continue
+        if last is not None and pulse - last < CLOSE_SPACING:
+            continue
+        first_cycle = period[0] if last is None else max(period[0], last + 1)
+        low = int(np.searchsorted(cycles, first_cycle, side="left"))
+        high = int(np.searchsorted(cycles, pulse, side="right"))
+        windows.append((low, max(low, high), pulse))
+        last = pulse
+    return windows
+
+
+# OBSERVATIONS
+def observations(csr_rows, line_frames):
+    reads = []
+    for row in csr_rows:
+        if row[3] != "R" or int(row[7]) != 0:
+            continue
+        address = int(row[4], 16)
+        if address in (0x010, 0x014):
+            reads.append((address, int(row[1]), int(row[2]), int(row[5], 16)))
+    requests = [(f["start"], f["request"]) for f in line_frames]
+    return reads, requests
+
+
+class Observer:
+    """ESTIMATE (value, valid) and our request of one window set, built as far as needed."""
+
+    def __init__(self, group, falls, running, lift, committed):
+        self.running = running
+        self.committed = committed
+        self.model = estimator.Estimator(lift)
+        self.estimate = Sequence((0, 0))
+        self.request = Sequence(REQUEST_UNLOCKED)
+        self.current = (0, REQUEST_UNLOCKED)
+        self.estimates = []
+        changes = [(low + 1, high + LANDING_MAX, "estimate", window)
+                   for window, (low, high) in zip(group["key"], group["pulses"])]
+        changes += [(low, high, "fall", None) for low, high in falls]
+        self.changes = sorted(changes, key=lambda c: (c[0], c[1]))
+        self.next = 0
+
+    def advance(self, cycle):
+        """Take in every change that can have happened by cycle."""
+        while self.next < len(self.changes) and self.changes[self.next][0] <= cycle:
+            earliest, latest, kind, window = self.changes[self.next]
+            self.next += 1
+            value, request = self.current
+            if kind == "fall":
+                self.estimate.add(earliest + 1, latest + 1, (value, 0))
+                self.request.add(earliest, latest + 1, REQUEST_UNLOCKED)
+                self.current = (value, REQUEST_UNLOCKED)
+                continue
+            low, high = window
+            counts = self.running[high] - self.running[low]
+            histogram = [counts[:MAGNITUDES].tolist(), counts[MAGNITUDES:].tolist()]
+            result = None
+            if high - low < estimator.BEAT_LIMIT:
+                result = self.model.frame(histogram)
+            self.estimates.append(result)
+            if result is None:
+                continue
+            table = table_at(self.committed, earliest)
+            chooser = estimator.Recommender(table[:8], table[8])
+            chooser.current = request
+            request = chooser.update(result)
+            self.current = (result & 0xFFFF, request)
+            self.estimate.add(earliest + 1, latest + 1, (result & 0xFFFF, 1))
+            self.request.add(earliest, latest + 1, request)
+
+    def finish(self):
+        self.advance(float("inf"))
+        return self.estimates
+
+
+def compare(observer, reads, requests, stop_at_first):
+    """Mismatches of the observations against one window set, in time order."""
+    items = [(end, "read", address, start, data) for address, start, end, data in reads]
+    items += [(start - REQUEST_LEAD, "request", None, start, seen) for start, seen in requests]
+    items.sort(key=lambda item: item[0])
+    mismatches = []
+    counts = {"estimate_reads": 0, "request_reads": 0, "requests": 0}
+    for last, kind, address, start, data in items:
+        observer.advance(last)
+        if kind == "request":
+            allowed = observer.request.possible(last - 1, last)
+            counts["requests"] += 1
+            if data not in allowed:
+                mismatches.append(f"REQUEST {data} in our frame at {start}, model "
+                                  f"{sorted(allowed)}")
+        elif address == 0x014:
+            seen = (data & 0xFFFF, data >> 31 & 1)
+            allowed = observer.estimate.possible(start - 2, last)
+            counts["estimate_reads"] += 1
+            if seen not in allowed:
+                mismatches.append(f"ESTIMATE read at {last} gave {seen[0]:04x} valid {seen[1]}, "
+                                  "model " + ", ".join(f"{v:04x} valid {k}"
+                                                       for v, k in sorted(allowed)))
+        else:
+            seen = data >> 20 & 15
+            allowed = observer.request.possible(start - 2, last)
+            counts["request_reads"] += 1
+            if seen not in allowed:
+                mismatches.append(f"STATUS.OUR_REQUEST read at {last} gave {seen}, model "
+                                  f"{sorted(allowed)}")
+        if mismatches and stop_at_first:
+            break
+    return mismatches, counts
+
+
+def true_snr(run, segment_base, windows):
+    """Es/N0 of the frame whose last beat closes each window, None when unknown."""
+    if run["case"].get("mode") == "loopback":
+        value = run["case"].get("chan", {}).get("loopback_snr")
+        return [value for _ in windows]
+    ends = {p["end"] - segment_base: p["snr"] for p in run["peer"]}
+    out = []
+    for low_cycle, high_cycle in windows:
+        found = [snr for end, snr in ends.items() if low_cycle <= end <= high_cycle]
+        out.append(found[-1] if len(found) == 1 else None)
+    return out
+
+
+def check_estimator(run, segment, segment_base, transactions, line_frames, report, summary):
+    lift = run["lift"]
+    llr_rows = run["llr"][segment]
+    csr_rows = run["csr"].get(segment, [])
+    reads, requests = observations(csr_rows, line_frames)
+    if not llr_rows:
+        summary["estimates_modelled"] = summary.get("estimates_modelled", 0)
+        return
+    cycles = np.asarray([int(r[1]) for r in llr_rows], dtype=np.int64)
+    llr = np.asarray([[int(v) for v in r[2:18]] for r in llr_rows], dtype=np.int64)
+    lane_class, committed = register_history(csr_rows)
+    running = beat_histograms(cycles, llr, lane_class)
+    points = close_points(transactions, cycles, lift)
+
+    # HYPOTHESES GROUPED BY WINDOW CONTENT
+    groups = {}
+    for lock_delay in LOCK_DELAYS:
+        periods = lock_periods(transactions.events, lock_delay)
+        for mode, confirmed_delay, unconfirmed_delay in itertools.product(
+                CLOSE_MODES, CLOSE_DELAYS, CLOSE_DELAYS):
+            windows = hypothesis_windows(points, periods, cycles, mode, confirmed_delay,
+                                         unconfirmed_delay)
+            key = tuple((low, high) for low, high, _ in windows)
+            group = groups.setdefault(key, {"key": key, "falls": {}, "choices": [],
+                                            "pulses": [[p, p] for _, _, p in windows]})
+            for k, (_, _, pulse) in enumerate(windows):
+                group["pulses"][k][0] = min(group["pulses"][k][0], pulse)
+                group["pulses"][k][1] = max(group["pulses"][k][1], pulse)
+            for k, (_, fall) in enumerate(periods):
+                if fall is not None:
+                    low, high = group["falls"].get(k, (fall, fall))
+                    group["falls"][k] = (min(low, fall), max(high, fall))
+            group["choices"].append((lock_delay, mode, confirmed_delay, unconfirmed_delay))
+
+    # MODEL AND COMPARISON PER GROUP
+    # A first pass stops each window set at its first mismatch. Only when
+    # none fits are they all compared in full to report the closest one.
+    fitting = []
+    for group in groups.values():
+        falls = [group["falls"][k] for k in sorted(group["falls"])]
+        observer = Observer(group, falls, running, lift, committed)
+        mismatches, group["counts"] = compare(observer, reads, requests, True)
+        if not mismatches:
+            group["estimates"] = observer.finish()
+            fitting.append(group)
+    best = None
+    if not fitting:
+        for group in groups.values():
+            falls = [group["falls"][k] for k in sorted(group["falls"])]
+            observer = Observer(group, falls, running, lift, committed)
+            mismatches, group["counts"] = compare(observer, reads, requests, False)
+            group["estimates"] = observer.finish()
+            if best is None or len(mismatches) < len(best[0]):
+                best = (mismatches, group)
+    else:
+        best = ([], fitting[0])
+
+    if not groups:
+        report.fail(f"seg {segment}: no estimator timing could be modelled")
+        return
+    mismatches, group = best
+    counts = group["counts"]
+    if not fitting:
+        report.fail(f"seg {segment}: estimator differs from the model for every timing tried "
+                    f"({len(groups)} window sets); closest has {len(mismatches)} mismatches")
+        for message in mismatches[:10]:
+            report.fail(f"seg {segment}: {message}")
+    else:
+        choices = sorted({(c[0], c[1]) for g in fitting for c in g["choices"]})
+        report.note(f"seg {segment}: estimator matches {len(fitting)} of {len(groups)} window "
+                    f"sets (lock delay and close reference {choices[:4]}"
+                    f"{' ...' if len(choices) > 4 else ''})")
+        group = fitting[0]
+
+    # ACCURACY AGAINST THE TRUE ES/N0
+    settle = run["case"].get("estimate_settle", 32)
+    errors = []
+    scored = 0
+    for candidate in fitting or [group]:
+        spans = [(int(cycles[low]) if low < len(cycles) else 0,
+                  int(cycles[high - 1]) if high > low else 0) for low, high in candidate["key"]]
+        truth = true_snr(run, segment_base, spans)
+        own = [abs(estimator.to_signed16(value) / 256.0 - snr)
+               for k, (value, snr) in enumerate(zip(candidate["estimates"], truth))
+               if k >= settle and value is not None and snr is not None]
+        errors += own
+        scored = max(scored, len(own))
+    estimates = sum(1 for v in group["estimates"] if v is not None)
+    summary["estimates_modelled"] = summary.get("estimates_modelled", 0) + estimates
+    summary["estimate_reads"] = summary.get("estimate_reads", 0) + counts["estimate_reads"]
+    summary["request_reads"] = summary.get("request_reads", 0) + counts["request_reads"]
+    summary["requests_compared"] = summary.get("requests_compared", 0) + counts["requests"]
+    summary["requests_seen"] = sorted(set(summary.get("requests_seen", [])) |
+                                      {r for _, r in requests})
+    if errors:
+        worst = max(errors)
+        summary["estimate_error_db"] = round(max(summary.get("estimate_error_db", 0.0), worst), 3)
+        summary["estimates_scored"] = summary.get("estimates_scored", 0) + scored
