@@ -113,6 +113,7 @@ module nyk_fec_tb #(
   int              fd_peer_info;
   int              fd_segment;
   int              fd_irq;
+  int              fd_follow;
   int              peer_last_cycle = 0;
   bit              peer_done = 1'b0;
   bit              fw_busy = 1'b0;
@@ -194,6 +195,11 @@ module nyk_fec_tb #(
     wait (started);
     llr_next = 1;
     for (int n = 0; n < frames; n++) begin
+      if (peer_follow) begin
+        peer.target = peer_accepted;
+        $fdisplay(fd_follow, "D %0d %0d %0d %0d", segment, peer.frame_count, seg_cycle,
+                  peer_accepted);
+      end
       frame = peer.next_frame();
       channel.esn0_db = snr_at_frame(frame.index);
       corrupt_header(frame);
@@ -238,6 +244,48 @@ module nyk_fec_tb #(
     peer_last_cycle = last;
     peer_done = 1'b1;
   endtask
+
+  // PEER RECEIVER
+  // The far end finds our headers on m_code by the exact alignment word and
+  // a valid control word, and takes a new REQUEST after three consecutive
+  // accepted words. The state is updated with nonblocking assignments so
+  // that the peer driver, which decides its next frame on the same edge,
+  // always sees the value from before that edge.
+  bit          peer_follow = 1'b0;
+  int          peer_accepted = 8;
+  int          peer_candidate = -1;
+  int          peer_repeats = 0;
+  bit [15:0]   peer_beats[8];
+
+  function automatic bit peer_word_valid(bit [31:0] word);
+    return crc16(word[15:0]) == word[31:16] && word[3:0] <= 4'd8 && word[7:4] <= 4'd8 &&
+        word[13:10] <= 4'd8;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [63:0] align;
+    bit [31:0] first_copy;
+    bit [31:0] second_copy;
+    int request;
+    if (started && !rst && m_code_valid && peer_follow) begin
+      for (int k = 0; k < 7; k++) peer_beats[k] = peer_beats[k+1];
+      peer_beats[7] = m_code_data;
+      align = {peer_beats[3], peer_beats[2], peer_beats[1], peer_beats[0]};
+      first_copy = {peer_beats[5], peer_beats[4]};
+      second_copy = {peer_beats[7], peer_beats[6]};
+      if ((align == AlignWord || align == ~AlignWord) && first_copy == second_copy &&
+          peer_word_valid(first_copy)) begin
+        request = int'(first_copy[13:10]);
+        if (request == peer_candidate && peer_repeats >= 2 && request != peer_accepted) begin
+          peer_accepted <= request;
+          $fdisplay(fd_follow, "A %0d %0d %0d", segment, seg_cycle, request);
+        end
+        if (request == peer_candidate) peer_repeats <= peer_repeats + 1;
+        else peer_repeats <= 1;
+        peer_candidate <= request;
+      end
+    end
+  end
 
   // LOOPBACK DRIVER
   task automatic loopback_driver();
@@ -775,6 +823,8 @@ module nyk_fec_tb #(
     peer.fill_probability = scenario.get_real("peer.fill_probability", 0.0);
     peer.start_rate(scenario.get_int("peer.start_rate", 8));
     peer.request = scenario.get_int("peer.start_request", 8);
+    peer.fill_sequence = scenario.get_int("peer.fill_sequence", 0) != 0;
+    peer_follow = scenario.get_int("peer.follow", 0) != 0;
     load_peer_schedule();
     load_source();
 
@@ -787,8 +837,10 @@ module nyk_fec_tb #(
     fd_peer_info = $fopen({out_dir, "/peer_info.trc"}, "w");
     fd_segment = $fopen({out_dir, "/segments.trc"}, "w");
     fd_irq = $fopen({out_dir, "/irq.trc"}, "w");
+    fd_follow = $fopen({out_dir, "/follow.trc"}, "w");
 
     self_check_encoder();
+    self_check_fill();
 
     fork
       reset_control();
@@ -819,10 +871,25 @@ module nyk_fec_tb #(
     $fclose(fd_peer_info);
     $fclose(fd_segment);
     $fclose(fd_irq);
+    $fclose(fd_follow);
     $display("TB_RESULT errors=%0d cycles=%0d", errors, global_cycle);
     if (errors != 0) $fatal(1, "testbench found %0d errors", errors);
     $finish;
   end
+
+  // FILL SEQUENCE SELF-CHECK
+  // The first fill beat after reset is given as a number, so the peer's
+  // sequence is held against it before any frame uses it.
+  function automatic void self_check_fill();
+    nyk_peer_tx check_peer;
+    bit info[];
+    bit [63:0] beat;
+    check_peer = new(code, 1);
+    info = new[64];
+    check_peer.next_fill(info);
+    foreach (info[k]) beat[k] = info[k];
+    if (beat != 64'h07C0_3FF0_007C_0000) $fatal(1, "peer fill sequence starts with %016h", beat);
+  endfunction
 
   // ENCODER SELF-CHECK
   // The peer encoder must give H.c = 0 at every rate before it is trusted.

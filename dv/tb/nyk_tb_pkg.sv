@@ -376,6 +376,8 @@ package nyk_tb_pkg;
     int request_at[int];
     bit fill_at[int];
     string mode_at[int];
+    bit fill_sequence;
+    bit [22:0] fill_state;
 
     function new(nyk_code table_code, longint unsigned seed);
       code = table_code;
@@ -389,6 +391,19 @@ package nyk_tb_pkg;
       request = 8;
       fill_probability = 0.0;
       frame_count = 0;
+      fill_sequence = 1'b0;
+      fill_state = 23'h7F_FFFF;
+    endfunction
+
+    // FILL SEQUENCE
+    // x^23 + x^18 + 1 from all ones, running on from one fill frame to the next
+    function void next_fill(ref bit info[]);
+      bit q;
+      foreach (info[k]) begin
+        q = fill_state[22] ^ fill_state[17];
+        fill_state = {fill_state[21:0], q};
+        info[k] = q;
+      end
     endfunction
 
     function void start_rate(int rate);
@@ -434,6 +449,7 @@ package nyk_tb_pkg;
 
       frame.info = new[InfoCols * lift];
       foreach (frame.info[k]) frame.info[k] = frame.fill ? 1'b0 : 1'(rng.next() >> 63);
+      if (frame.fill && fill_sequence) next_fill(frame.info);
       build_line(code, frame);
       frame_count++;
       return frame;

@@ -1,0 +1,145 @@
+"""The peer in follow mode: its accepted requests, its rate policy and our delivery of its frames."""
+import os
+
+REQUEST_RESET = 8
+REQUEST_REPEATS = 3
+HEADER_BEATS = 8
+
+
+def latency(e):
+    return 2 * (456 + 16 * e) + 128
+
+
+def model_accepts(line_frames):
+    """Requests the far end takes from our headers, with the cycle of the completing beat."""
+    accepted = REQUEST_RESET
+    candidate, repeats = None, 0
+    out = []
+    for frame in line_frames:
+        request = frame["request"]
+        repeats = repeats + 1 if request == candidate else 1
+        candidate = request
+        if repeats >= REQUEST_REPEATS and request != accepted:
+            accepted = request
+            out.append((frame["start"] + HEADER_BEATS - 1, request))
+    return out
+
+
+def peer_policy(targets, start_rate):
+    """CURRENT, NEXT and COUNTDOWN of consecutive peer frames for the given targets."""
+    current = next_rate = start_rate
+    countdown = 0
+    pending = False
+    out = []
+    for target in targets:
+        if pending:
+            if countdown == 0:
+                current = next_rate
+                pending = False
+            else:
+                countdown -= 1
+        if not pending and target != current:
+            next_rate, countdown, pending = target, 3, True
+        if not pending:
+            next_rate, countdown = current, 0
+        out.append((current, next_rate, countdown))
+    return out
+
+
+def read_follow(run_dir):
+    path = os.path.join(run_dir, "follow.trc")
+    accepts, decisions = [], []
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and fields[0] == "A":
+                accepts.append((int(fields[1]), int(fields[2]), int(fields[3])))
+            elif fields and fields[0] == "D":
+                decisions.append((int(fields[1]), int(fields[2]), int(fields[3]), int(fields[4])))
+    return accepts, decisions
+
+
+def check_follow(run, line_frames, info_out, transactions, report, summary):
+    case = run["case"]
+    if not case.get("peer", {}).get("follow"):
+        return
+    traces = read_follow(run["dir"])
+    if traces is None:
+        report.fail("follow mode: no follow.trc written")
+        return
+    if len(run["segments"]) != 1:
+        report.fail("follow mode is only modelled for a run without a later reset")
+        return
+    accepts, decisions = traces
+
+    # REQUESTS THE PEER TAKES
+    model = model_accepts(line_frames)
+    last_header = line_frames[-1]["start"] + HEADER_BEATS - 1 if line_frames else -1
+    seen = [(cycle, value) for _, cycle, value in accepts if cycle <= last_header]
+    if seen != model:
+        report.fail(f"follow mode: peer took requests {seen[:8]}, model {model[:8]}")
+    summary["peer_accepts"] = len(model)
+
+    # TARGET AT EACH DECISION
+    wrong = 0
+    for _, index, cycle, target in decisions:
+        want = REQUEST_RESET
+        for accepted_cycle, value in model:
+            if accepted_cycle < cycle:
+                want = value
+        if cycle <= last_header and target != want:
+            wrong += 1
+            if wrong <= 5:
+                report.fail(f"follow mode: peer frame {index} decided at {cycle} with target "
+                            f"{target}, model {want}")
+
+    # PEER RATE POLICY
+    targets = [target for _, _, _, target in sorted(decisions, key=lambda d: d[1])]
+    policy = peer_policy(targets, case.get("peer", {}).get("start_rate", 8))
+    peer_frames = sorted(run["peer"], key=lambda p: p["index"])
+    if len(peer_frames) != len(policy):
+        report.fail(f"follow mode: {len(peer_frames)} peer frames for {len(policy)} decisions")
+    for frame, want in zip(peer_frames, policy):
+        have = (frame["rate"], frame["next"], frame["countdown"])
+        if have != want:
+            report.fail(f"follow mode: peer frame {frame['index']} sent CURRENT/NEXT/COUNTDOWN "
+                        f"{have}, model {want}")
+            break
+    summary["peer_rate_changes"] = sum(1 for a, b in zip(peer_frames, peer_frames[1:])
+                                       if a["rate"] != b["rate"])
+    summary["peer_rates"] = sorted({p["rate"] for p in peer_frames})
+
+    # EVERY PEER DATA FRAME AFTER LOCK DELIVERED ON TIME AT ITS RATE
+    locked = [e["cycle"] for e in transactions.events if e["kind"] == "locked"]
+    lost_lock = any(e["kind"] == "lock_lost" for e in transactions.events)
+    if not locked:
+        report.fail("follow mode: the receiver never locked")
+        return
+    if lost_lock:
+        report.fail("follow mode: the receiver lost lock")
+    base = run["segments"][0]
+    end = run["end"] - base
+    by_last = {f["last"]: f for f in info_out}
+    due = lost = 0
+    changes_followed = set()
+    for frame in peer_frames:
+        stamp = frame["end"] - base
+        if frame["fill"] or frame["start"] - base <= locked[0]:
+            continue
+        release = stamp + latency(frame["rate"])
+        if release >= end:
+            continue
+        due += 1
+        got = by_last.get(release)
+        if got is None or got["user"] & 15 != frame["rate"]:
+            lost += 1
+            if lost <= 5:
+                report.fail(f"follow mode: peer frame {frame['index']} (rate {frame['rate']}, "
+                            f"last beat {stamp}) not delivered at {release}")
+        else:
+            changes_followed.add(frame["rate"])
+    summary["peer_frames_due"] = due
+    summary["peer_frames_lost"] = lost
+    summary["peer_rates_delivered"] = sorted(changes_followed)
