@@ -722,6 +722,7 @@ def main():
         est_check.check_estimator(run, segment, segment_span(run, segment)[0], transactions,
                                   line_frames, report, summary)
         loop_check.check_follow(run, line_frames, info_out, transactions, report, summary)
+        loop_check.check_fill_payload(run, segment, line_frames, report, summary)
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)

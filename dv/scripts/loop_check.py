@@ -143,3 +143,40 @@ def check_follow(run, line_frames, info_out, transactions, report, summary):
     summary["peer_frames_due"] = due
     summary["peer_frames_lost"] = lost
     summary["peer_rates_delivered"] = sorted(changes_followed)
+
+
+# FILL SEQUENCE
+def fill_words(state, lift):
+    """The next 24Z fill bits as 64-bit words, and the state after them."""
+    words = []
+    for _ in range(24 * lift // 64):
+        word = 0
+        for n in range(64):
+            q = (state >> 22 ^ state >> 17) & 1
+            state = (state << 1 | q) & 0x7FFFFF
+            word |= q << n
+        words.append(word)
+    return words, state
+
+
+def check_fill_payload(run, segment, line_frames, report, summary):
+    """Every fill frame on m_code carries the next bits of the fill sequence."""
+    if not run["case"].get("fill_sequence"):
+        return
+    state = 0x7FFFFF
+    checked = wrong = 0
+    for frame in line_frames:
+        if not frame["fill"]:
+            continue
+        want, state = fill_words(state, run["lift"])
+        checked += 1
+        if frame["words"] != want:
+            wrong += 1
+            if wrong <= 3:
+                report.fail(f"seg {segment}: fill frame at {frame['start']} carries "
+                            f"{frame['words'][0]:016x} first, the fill sequence gives "
+                            f"{want[0]:016x}")
+    if not checked:
+        report.fail(f"seg {segment}: no fill frame to check against the fill sequence")
+    summary["fill_frames_checked"] = summary.get("fill_frames_checked", 0) + checked
+    summary["fill_frames_wrong"] = summary.get("fill_frames_wrong", 0) + wrong
