@@ -27,6 +27,16 @@ LOCK_DELAYS = range(1, 17)
 CLOSE_DELAYS = range(1, 17)
 CLOSE_MODES = ("stamp", "next_header")
 
+# Further windows that the specification leaves open, each taken as wide as
+# it allows rather than narrowed to what the design does:
+# * an estimate lands 1 to 96 cycles after its pulse and our request in the
+#   same cycle or the next, so both may hold either value in that span,
+# * a read shows the state of any cycle from two before its request to the
+#   cycle its data is taken, since the handshake cycle is not traced,
+# * an estimate is taken as locked when its pulse was honoured; a lock loss
+#   within its landing span is not modelled,
+# * the recommender uses the table committed by the earliest landing cycle.
+
 
 class Sequence:
     """Ordered value changes, each known to fall within [earliest, latest]."""
