@@ -131,7 +131,8 @@ def lock_periods(events, delay):
 
 
 def hypothesis_windows(points, periods, cycles, mode, confirmed_delay, unconfirmed_delay):
-    """Honoured pulses and the beat range of each window, for one timing choice."""
+    """Honoured pulses with the beat range of each window, and the count of pulses
+    ignored for their spacing, for one timing choice."""
     pulses = []
     for point in points:
         if point["confirmed"]:
@@ -143,6 +144,7 @@ def hypothesis_windows(points, periods, cycles, mode, confirmed_delay, unconfirm
             pulses.append(point["decided"] + unconfirmed_delay)
     pulses.sort()
     windows = []
+    ignored = 0
     last = None
     for pulse in pulses:
         period = next((p for p in periods if p[0] <= pulse and (p[1] is None or pulse < p[1])),
@@ -150,13 +152,14 @@ def hypothesis_windows(points, periods, cycles, mode, confirmed_delay, unconfirm
         if period is None:
             continue
         if last is not None and pulse - last < CLOSE_SPACING:
+            ignored += 1
             continue
         first_cycle = period[0] if last is None else max(period[0], last + 1)
         low = int(np.searchsorted(cycles, first_cycle, side="left"))
         high = int(np.searchsorted(cycles, pulse, side="right"))
         windows.append((low, max(low, high), pulse))
         last = pulse
-    return windows
+    return windows, ignored
 
 
 # OBSERVATIONS
@@ -262,7 +265,8 @@ def true_snr(run, segment_base, windows):
     if run["case"].get("mode") == "loopback":
         value = run["case"].get("chan", {}).get("loopback_snr")
         return [value for _ in windows]
-    ends = {p["end"] - segment_base: p["snr"] for p in run["peer"]}
+    ends = {p["end"] - segment_base: p["snr"] if p["mode"] == "normal" else None
+            for p in run["peer"]}
     out = []
     for low_cycle, high_cycle in windows:
         found = [snr for end, snr in ends.items() if low_cycle <= end <= high_cycle]
@@ -290,11 +294,12 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
         periods = lock_periods(transactions.events, lock_delay)
         for mode, confirmed_delay, unconfirmed_delay in itertools.product(
                 CLOSE_MODES, CLOSE_DELAYS, CLOSE_DELAYS):
-            windows = hypothesis_windows(points, periods, cycles, mode, confirmed_delay,
-                                         unconfirmed_delay)
+            windows, ignored = hypothesis_windows(points, periods, cycles, mode,
+                                                  confirmed_delay, unconfirmed_delay)
             key = tuple((low, high) for low, high, _ in windows)
             group = groups.setdefault(key, {"key": key, "falls": {}, "choices": [],
-                                            "pulses": [[p, p] for _, _, p in windows]})
+                                            "pulses": [[p, p] for _, _, p in windows],
+                                            "ignored": ignored})
             for k, (_, _, pulse) in enumerate(windows):
                 group["pulses"][k][0] = min(group["pulses"][k][0], pulse)
                 group["pulses"][k][1] = max(group["pulses"][k][1], pulse)
@@ -359,6 +364,7 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
         scored = max(scored, len(own))
     estimates = sum(1 for v in group["estimates"] if v is not None)
     summary["estimates_modelled"] = summary.get("estimates_modelled", 0) + estimates
+    summary["pulses_ignored"] = summary.get("pulses_ignored", 0) + group["ignored"]
     summary["estimate_reads"] = summary.get("estimate_reads", 0) + counts["estimate_reads"]
     summary["request_reads"] = summary.get("request_reads", 0) + counts["request_reads"]
     summary["requests_compared"] = summary.get("requests_compared", 0) + counts["requests"]
