@@ -124,7 +124,9 @@ def check_follow(run, line_frames, info_out, transactions, report, summary):
     by_last = {f["last"]: f for f in info_out}
     due = lost = 0
     changes_followed = set()
-    for frame in peer_frames:
+    # The last peer frame is left out, because an unconfirmed frame is only
+    # closed by the header after it, which never comes.
+    for frame in peer_frames[:-1]:
         stamp = frame["end"] - base
         if frame["fill"] or frame["start"] - base <= locked[0]:
             continue
