@@ -280,7 +280,12 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
     csr_rows = run["csr"].get(segment, [])
     reads, requests = observations(csr_rows, line_frames)
     if not llr_rows:
-        summary["estimates_modelled"] = summary.get("estimates_modelled", 0)
+        # Nothing received, so the receiver never locks and every REQUEST is 8.
+        for start, seen in requests:
+            if seen != REQUEST_UNLOCKED:
+                report.fail(f"seg {segment}: REQUEST {seen} in our frame at {start} with "
+                            "nothing received")
+        summary["requests_compared"] = summary.get("requests_compared", 0) + len(requests)
         return
     cycles = np.asarray([int(r[1]) for r in llr_rows], dtype=np.int64)
     llr = np.asarray([[int(v) for v in r[2:18]] for r in llr_rows], dtype=np.int64)

@@ -1,4 +1,4 @@
-"""The peer in follow mode: its accepted requests, its rate policy and our delivery of its frames."""
+"""The peer in follow mode, its accepted requests and rate policy, and our delivery."""
 import os
 
 REQUEST_RESET = 8
