@@ -12,6 +12,8 @@ sys.path.insert(0, os.path.join(ROOT, "model"))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import code_table  # noqa: E402
+import est_check  # noqa: E402
+import loop_check  # noqa: E402
 import tx_policy  # noqa: E402
 
 ALIGN_WORD = 0x4333BB8682D831EA
@@ -936,6 +938,10 @@ def main():
         check_latency(run, segment, predicted, info_out, report, summary)
         if run["case"].get("schedule_slack"):
             check_decode_slack(run, segment, predicted, report, summary)
+        est_check.check_estimator(run, segment, segment_span(run, segment)[0], transactions,
+                                  line_frames, report, summary)
+        loop_check.check_follow(run, line_frames, info_out, transactions, report, summary)
+        loop_check.check_fill_payload(run, segment, line_frames, report, summary)
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)
