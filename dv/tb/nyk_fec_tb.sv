@@ -113,6 +113,7 @@ module nyk_fec_tb #(
   int              fd_peer_info;
   int              fd_segment;
   int              fd_irq;
+  int              fd_axi;
   int              peer_last_cycle = 0;
   bit              peer_done = 1'b0;
   bit              fw_busy = 1'b0;
@@ -342,6 +343,71 @@ module nyk_fec_tb #(
               response);
   endtask
 
+  // EXACT-CYCLE ACCESSES
+  // Address and data go out together in the cycle after the call and every
+  // ready of the response side is already high, so the handshake cycle is
+  // fixed by the block alone.
+  task automatic axi_write_exact(bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
+                                 output bit [1:0] response);
+    int start;
+    start = seg_cycle;
+    s_axil_awaddr  <= address;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= strobe;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_bready  <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!s_axil_awready || rst);
+        s_axil_awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!s_axil_wready || rst);
+        s_axil_wvalid <= 1'b0;
+      end
+    join
+    while (!s_axil_bvalid || rst) @(posedge clk);
+    response = s_axil_bresp;
+    s_axil_bready <= 1'b0;
+    $fdisplay(fd_csr, "%0d %0d %0d W %03h %08h %1h %0d", segment, start, seg_cycle, address,
+              data, strobe, response);
+  endtask
+
+  task automatic axi_read_exact(bit [11:0] address, output bit [31:0] data,
+                                output bit [1:0] response);
+    int start;
+    start = seg_cycle;
+    s_axil_araddr  <= address;
+    s_axil_arvalid <= 1'b1;
+    s_axil_rready  <= 1'b1;
+    do @(posedge clk); while (!s_axil_arready || rst);
+    s_axil_arvalid <= 1'b0;
+    while (!s_axil_rvalid || rst) @(posedge clk);
+    data = s_axil_rdata;
+    response = s_axil_rresp;
+    s_axil_rready <= 1'b0;
+    $fdisplay(fd_csr, "%0d %0d %0d R %03h %08h f %0d", segment, start, seg_cycle, address, data,
+              response);
+  endtask
+
+  // The simulator's $sscanf gives -1 when the line ends before the last
+  // conversion, so the fields of a short operation are counted here.
+  function automatic int field_count(string line);
+    int count;
+    bit in_token;
+    count = 0;
+    in_token = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n") in_token = 1'b0;
+      else if (!in_token) begin
+        in_token = 1'b1;
+        count++;
+      end
+    end
+    return count - 1;
+  endfunction
+
   task automatic firmware();
     string ops[$];
     string kind;
@@ -360,12 +426,29 @@ module nyk_fec_tb #(
       expected_response = 0;
       fields = $sscanf(ops[k], "fw %d %s %h %h %h %d", at, kind, address, data, extra,
                        expected_response);
+      fields = field_count(ops[k]);
       while (global_cycle < at || fw_busy || rst) @(posedge clk);
       fw_busy = 1'b1;
       if (kind == "write") begin
         axi_write(12'(address), data, (fields >= 5) ? 4'(extra) : 4'hF, response);
         if (fields >= 6 && response != 2'(expected_response)) begin
           fail($sformatf("write %03h answered %0d, expected %0d", address, response,
+                         expected_response));
+        end
+      end else if (kind == "wx") begin
+        axi_write_exact(12'(address), data, (fields >= 5) ? 4'(extra) : 4'hF, response);
+        if (fields >= 6 && response != 2'(expected_response)) begin
+          fail($sformatf("write %03h answered %0d, expected %0d", address, response,
+                         expected_response));
+        end
+      end else if (kind == "rx") begin
+        axi_read_exact(12'(address), read_data, response);
+        if (fields >= 4 && (read_data & extra) != (data & extra)) begin
+          fail($sformatf("read %03h gave %08h, expected %08h under mask %08h", address,
+                         read_data, data, extra));
+        end
+        if (fields >= 6 && response != 2'(expected_response)) begin
+          fail($sformatf("read %03h answered %0d, expected %0d", address, response,
                          expected_response));
         end
       end else if (kind == "read") begin
@@ -512,6 +595,48 @@ module nyk_fec_tb #(
       $fdisplay(fd_segment, "first %0d %0d %0d %0d %0d %0d", segment,
                 s_info_tvalid && s_info_tready, s_llr_valid, s_axil_awvalid && s_axil_awready,
                 s_axil_wvalid && s_axil_wready, s_axil_arvalid && s_axil_arready);
+    end
+  end
+
+  // AXI4-LITE HANDSHAKES
+  logic axi_bvalid_seen = 1'b0;
+  logic axi_rvalid_seen = 1'b0;
+  always @(posedge clk) begin
+    if (started && !rst) begin
+      if (s_axil_awvalid && s_axil_awready) $fdisplay(fd_axi, "%0d %0d AW %03h", segment, seg_cycle, s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) $fdisplay(fd_axi, "%0d %0d W %08h %1h", segment, seg_cycle, s_axil_wdata, s_axil_wstrb);
+      if (s_axil_bvalid && !axi_bvalid_seen) $fdisplay(fd_axi, "%0d %0d BV %0d", segment, seg_cycle, s_axil_bresp);
+      if (s_axil_bvalid && s_axil_bready) $fdisplay(fd_axi, "%0d %0d B %0d", segment, seg_cycle, s_axil_bresp);
+      if (s_axil_arvalid && s_axil_arready) $fdisplay(fd_axi, "%0d %0d AR %03h", segment, seg_cycle, s_axil_araddr);
+      if (s_axil_rvalid && !axi_rvalid_seen) $fdisplay(fd_axi, "%0d %0d RV %08h", segment, seg_cycle, s_axil_rdata);
+      if (s_axil_rvalid && s_axil_rready) $fdisplay(fd_axi, "%0d %0d R %08h %0d", segment, seg_cycle, s_axil_rdata, s_axil_rresp);
+    end
+    axi_bvalid_seen <= s_axil_bvalid && !(s_axil_bvalid && s_axil_bready) && !rst;
+    axi_rvalid_seen <= s_axil_rvalid && !(s_axil_rvalid && s_axil_rready) && !rst;
+  end
+
+  // READIES HELD LOW WHILE AN ACCESS IS OPEN
+  bit axi_strict = 1'b0;
+  bit aw_open = 1'b0;
+  bit w_open = 1'b0;
+  bit ar_open = 1'b0;
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_open <= 1'b0;
+      w_open <= 1'b0;
+      ar_open <= 1'b0;
+    end else if (started) begin
+      if (axi_strict && aw_open && s_axil_awready) fail("awready high while a write is open");
+      if (axi_strict && w_open && s_axil_wready) fail("wready high while a write is open");
+      if (axi_strict && ar_open && s_axil_arready) fail("arready high while a read is open");
+      if (s_axil_awvalid && s_axil_awready) aw_open <= 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_open <= 1'b1;
+      if (s_axil_bvalid && s_axil_bready) begin
+        aw_open <= 1'b0;
+        w_open <= 1'b0;
+      end
+      if (s_axil_arvalid && s_axil_arready) ar_open <= 1'b1;
+      if (s_axil_rvalid && s_axil_rready) ar_open <= 1'b0;
     end
   end
 
@@ -787,6 +912,8 @@ module nyk_fec_tb #(
     fd_peer_info = $fopen({out_dir, "/peer_info.trc"}, "w");
     fd_segment = $fopen({out_dir, "/segments.trc"}, "w");
     fd_irq = $fopen({out_dir, "/irq.trc"}, "w");
+    fd_axi = $fopen({out_dir, "/axi.trc"}, "w");
+    axi_strict = scenario.get_int("fw.strict_axi", 0) != 0;
 
     self_check_encoder();
 
@@ -819,6 +946,7 @@ module nyk_fec_tb #(
     $fclose(fd_peer_info);
     $fclose(fd_segment);
     $fclose(fd_irq);
+    $fclose(fd_axi);
     $display("TB_RESULT errors=%0d cycles=%0d", errors, global_cycle);
     if (errors != 0) $fatal(1, "testbench found %0d errors", errors);
     $finish;
