@@ -160,12 +160,61 @@ def scenario_lines(case):
     if every:
         for cycle in range(every, case.get("cycles", 20000) - 100, every):
             firmware.append([cycle, "read", "010"])
+    firmware += sweep_operations(case)
+    firmware = [named_operation(item, header_names(case)) for item in firmware]
     firmware.sort(key=lambda item: item[0])
     for item in firmware:
         lines.append("fw " + " ".join(str(f) for f in item))
+    for key, value in case.get("firmware", {}).get("tb", {}).items():
+        lines.append(f"fw.{key} {value}")
     for item in case.get("rst", []):
         lines.append("rst " + " ".join(str(f) for f in item))
     return lines
+
+
+def header_names(case):
+    """The register header, read only when a case names registers."""
+    if not case.get("firmware", {}).get("names", False):
+        return None
+    sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+    import regs_header
+    return regs_header.RegisterHeader()
+
+
+def named_operation(item, header):
+    """Addresses, data, strobes and masks given by header names become hex."""
+    item = list(item)
+    if header is None or len(item) < 3:
+        return item
+    widths = {2: 3, 3: 8, 4: 8 if item[1] in ("read", "rx") else 1}
+    for index, width in widths.items():
+        if index < len(item):
+            item[index] = f"{header.resolve(item[index]):0{width}x}"
+    return item
+
+
+def sweep_operations(case):
+    """Operations repeated at start + k * step, each with its own offset.
+
+    The address COUNTERS stands for a read of every counter, lowest address
+    first, all queued at the same offset.
+    """
+    header = header_names(case)
+    out = []
+    for sweep in case.get("fw_sweep", []):
+        for k in range(sweep["count"]):
+            base = sweep["start"] + k * sweep["step"]
+            for operation in sweep["ops"]:
+                operation = list(operation)
+                if operation[2] == "COUNTERS":
+                    first = header.resolve("COUNTER_FIRST") if header else 0x100
+                    count = header.resolve("COUNTER_COUNT") if header else 15
+                    for index in range(count):
+                        out.append([base + operation[0], operation[1],
+                                    f"{first + 4 * index:03x}"] + operation[3:])
+                else:
+                    out.append([base + operation[0]] + operation[1:])
+    return out
 
 
 def nominal_gain(case, log):
