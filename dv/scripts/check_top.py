@@ -11,6 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "model"))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import check_firmware  # noqa: E402
 import code_table  # noqa: E402
 import tx_policy  # noqa: E402
 
@@ -128,7 +129,7 @@ def segment_settings(run, segment, report):
     for row in run["csr"].get(segment, []):
         if row[3] != "W" or int(row[7]) != 0:
             continue
-        address, data, strobe = int(row[4], 16), int(row[5], 16), int(row[6], 16)
+        address, data, strobe = int(row[4], 16) & ~3, int(row[5], 16), int(row[6], 16)
         if address == 0x008 and strobe & 1:
             threshold = data & 0x1F
             report.note(f"segment {segment}: HUNT_THRESHOLD {threshold} from cycle {row[2]}")
@@ -220,7 +221,12 @@ def check_receive(run, segment, report, summary):
     last = last_global - base
     llr_trace = [(int(r[1]), [int(v) for v in r[2:18]]) for r in run["llr"][segment]]
     threshold, early_stop = segment_settings(run, segment, report)
-    predicted = receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=early_stop)
+    if run["case"].get("firmware", {}).get("settings_timeline"):
+        threshold, predicted = check_firmware.predict_with_settings(run, segment, llr_trace, report,
+                                                                    summary)
+    else:
+        predicted = receiver.predict(llr_trace, lift, hunt_threshold=threshold,
+                                     early_stop=early_stop)
     delivered = [p for p in predicted if not p["fill"]]
     due = [p for p in delivered if p["release"] <= last]
     got = info_frames_out(run["minfo"][segment], lift, report, segment, last)
@@ -563,15 +569,17 @@ def check_counters(run, segment, events, report, summary):
     """Every counter read against its events, each event (cycle, amount) or (cycle, least, most)."""
     snapshot = None
     clear = None
+    since_clear = None
     checked = 0
     for row in run["csr"].get(segment, []):
         kind, start, end, address = row[3], int(row[1]), int(row[2]), int(row[4], 16)
         if kind == "W" and address == 0x050 and int(row[7]) == 0:
-            data = int(row[5], 16)
-            if data & 2:
-                clear = (start, end)
+            data = int(row[5], 16) if int(row[6], 16) & 1 else 0
             if data & 1:
                 snapshot = (start, end)
+                since_clear = clear
+            if data & 2:
+                clear = (start, end)
             continue
         if kind != "R" or address not in COUNTERS:
             continue
@@ -581,11 +589,11 @@ def check_counters(run, segment, events, report, summary):
             if value != 0:
                 report.fail(f"seg {segment}: {name} reads {value} before any snapshot")
             continue
-        since = clear[1] if clear else -COUNTER_SLACK
+        since = since_clear[1] if since_clear else -COUNTER_SLACK
         low = sum(item[1] for item in events[name]
                   if since + COUNTER_SLACK < item[0] < snapshot[0] - COUNTER_SLACK)
         high = sum(item[-1] for item in events[name]
-                   if (clear[0] if clear else -COUNTER_SLACK) - COUNTER_SLACK <= item[0]
+                   if (since_clear[0] if since_clear else -COUNTER_SLACK) - COUNTER_SLACK <= item[0]
                    <= snapshot[1] + COUNTER_SLACK)
         checked += 1
         if not low <= value <= high:
@@ -717,6 +725,9 @@ def main():
         check_counters(run, segment, events, report, summary)
         check_status(run, segment, transactions, line_frames, report, summary)
         check_irq(run, segment, transactions, events, report, summary)
+        if "firmware" in run["case"]:
+            check_firmware.check_segment(run, segment, transactions, predicted, line_frames,
+                                         info_out, events, report, summary)
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)

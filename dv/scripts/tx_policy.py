@@ -35,7 +35,7 @@ def target_timeline(csr_rows, events):
     config = Timeline((0, RATE_RESET))
     value = (0, RATE_RESET)
     for row in csr_rows:
-        if row[3] != "W" or int(row[4], 16) != 0x004 or int(row[7]) != 0:
+        if row[3] != "W" or int(row[4], 16) & ~3 != 0x004 or int(row[7]) != 0:
             continue
         data, strobe = int(row[5], 16), int(row[6], 16)
         if strobe & 1:
