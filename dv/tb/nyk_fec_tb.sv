@@ -346,7 +346,9 @@ module nyk_fec_tb #(
   // EXACT-CYCLE ACCESSES
   // Address and data go out together in the cycle after the call and every
   // ready of the response side is already high, so the handshake cycle is
-  // fixed by the block alone.
+  // fixed by the block alone. The response ready is dropped at the falling
+  // edge, because clearing it in the time step in which the next access
+  // raises it again loses the raise in the simulator.
   task automatic axi_write_exact(bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
                                  output bit [1:0] response);
     int start;
@@ -369,9 +371,10 @@ module nyk_fec_tb #(
     join
     while (!s_axil_bvalid || rst) @(posedge clk);
     response = s_axil_bresp;
-    s_axil_bready <= 1'b0;
     $fdisplay(fd_csr, "%0d %0d %0d W %03h %08h %1h %0d", segment, start, seg_cycle, address,
               data, strobe, response);
+    @(negedge clk);
+    s_axil_bready = 1'b0;
   endtask
 
   task automatic axi_read_exact(bit [11:0] address, output bit [31:0] data,
@@ -386,9 +389,10 @@ module nyk_fec_tb #(
     while (!s_axil_rvalid || rst) @(posedge clk);
     data = s_axil_rdata;
     response = s_axil_rresp;
-    s_axil_rready <= 1'b0;
     $fdisplay(fd_csr, "%0d %0d %0d R %03h %08h f %0d", segment, start, seg_cycle, address, data,
               response);
+    @(negedge clk);
+    s_axil_rready = 1'b0;
   endtask
 
   // The simulator's $sscanf gives -1 when the line ends before the last
