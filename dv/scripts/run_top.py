@@ -161,7 +161,8 @@ def scenario_lines(case):
         for cycle in range(every, case.get("cycles", 20000) - 100, every):
             firmware.append([cycle, "read", "010"])
     firmware += sweep_operations(case)
-    firmware = [named_operation(item, header_names(case)) for item in firmware]
+    header = header_names(case)
+    firmware = [named_operation(item, header) for item in every_counter(firmware, header)]
     firmware.sort(key=lambda item: item[0])
     for item in firmware:
         lines.append("fw " + " ".join(str(f) for f in item))
@@ -193,27 +194,29 @@ def named_operation(item, header):
     return item
 
 
-def sweep_operations(case):
-    """Operations repeated at start + k * step, each with its own offset.
+def every_counter(operations, header):
+    """The address COUNTERS stands for a read of every counter, lowest address first."""
+    out = []
+    for operation in operations:
+        operation = list(operation)
+        if len(operation) > 2 and operation[2] == "COUNTERS":
+            first = header.resolve("COUNTER_FIRST") if header else 0x100
+            count = header.resolve("COUNTER_COUNT") if header else 15
+            for index in range(count):
+                out.append(operation[:2] + [f"{first + 4 * index:03x}"] + operation[3:])
+        else:
+            out.append(operation)
+    return out
 
-    The address COUNTERS stands for a read of every counter, lowest address
-    first, all queued at the same offset.
-    """
-    header = header_names(case)
+
+def sweep_operations(case):
+    """Operations repeated at start + k * step, each with its own offset."""
     out = []
     for sweep in case.get("fw_sweep", []):
         for k in range(sweep["count"]):
             base = sweep["start"] + k * sweep["step"]
             for operation in sweep["ops"]:
-                operation = list(operation)
-                if operation[2] == "COUNTERS":
-                    first = header.resolve("COUNTER_FIRST") if header else 0x100
-                    count = header.resolve("COUNTER_COUNT") if header else 15
-                    for index in range(count):
-                        out.append([base + operation[0], operation[1],
-                                    f"{first + 4 * index:03x}"] + operation[3:])
-                else:
-                    out.append([base + operation[0]] + operation[1:])
+                out.append([base + operation[0]] + list(operation[1:]))
     return out
 
 
