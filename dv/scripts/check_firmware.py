@@ -372,7 +372,7 @@ def estimate_points(table, low, high):
     return points
 
 
-def check_recommender(run, segment, frames, transactions, registers, option, report, summary):
+def check_recommender(run, segment, frames, reads, transactions, registers, option, report, summary):
     """REQUEST of our frames against the committed tables over the estimate range."""
     low, high = (int(round(v * 256)) for v in option["estimate_db"])
     closes = sorted(t["cycle"] for t in transactions.transactions if t["kind"] == "close")
@@ -415,6 +415,21 @@ def check_recommender(run, segment, frames, transactions, registers, option, rep
         if frame["request"] not in allowed:
             report.fail(f"seg {segment}: frame at {frame['start']} requests {frame['request']}, "
                         f"the committed tables allow {sorted(allowed)}")
+    status = regs_header.RegisterHeader()
+    shift = status.value("NYK_STATUS_OUR_REQUEST_SHIFT")
+    mask = status.value("NYK_STATUS_OUR_REQUEST_MASK")
+    for read in reads:
+        if read["address"] != status.value("NYK_STATUS"):
+            continue
+        earlier = [on for cycle, on in lock if cycle < read["t"] - LOCK_SLACK]
+        if any(abs(cycle - read["t"]) <= LOCK_SLACK for cycle, _ in lock) or not earlier:
+            continue
+        allowed = possible(read["t"]) if earlier[-1] else {RATE_MAX}
+        checked += 1
+        exact += len(allowed) == 1
+        if (read["data"] & mask) >> shift not in allowed:
+            report.fail(f"seg {segment}: STATUS read at {read['t']} shows OUR_REQUEST "
+                        f"{(read['data'] & mask) >> shift}, the committed tables allow {sorted(allowed)}")
     summary["requests_checked"] = summary.get("requests_checked", 0) + checked
     summary["requests_exact"] = summary.get("requests_exact", 0) + exact
 
@@ -706,8 +721,8 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
     if option.get("exact_policy"):
         check_forced_policy(segment, line_frames, registers, regmap, report, summary)
     if option.get("recommender"):
-        check_recommender(run, segment, line_frames, transactions, registers, option["recommender"],
-                          report, summary)
+        check_recommender(run, segment, line_frames, reads, transactions, registers,
+                          option["recommender"], report, summary)
     if option.get("counter_chain"):
         check_counter_chain(run, segment, registers, reads, events, regmap, report, summary)
     if option.get("irq_model"):
