@@ -510,7 +510,8 @@ def sticky_windows(run, segment, transactions, predicted, info_out, events):
         if event["kind"] == "lock_lost":
             bits[0].append((event["cycle"] - 16, event["cycle"] + WIDE, True))
         if event["kind"] == "rx_rate_change":
-            bits[5].append((event["cycle"] - 16, event["cycle"] + WIDE, True))
+            early = event["cycle"] - (8 + 36 * run["lift"] // 16) - 16
+            bits[5].append((early, event["cycle"] + WIDE, True))
     for frame in info_out:
         if frame["user"] >> 8 & 1:
             bits[2].append((frame["first"] - 1400, frame["last"] + EVENT_SLACK, True))
@@ -540,7 +541,7 @@ def calibrate(bits, clears, enable_at, enable_changes, level, segment, report, s
         if any(rise - 4 <= effect <= rise for effect, _ in enable_changes):
             continue
         others = [w for b, items in bits.items() if b != 2 for w in items
-                  if enable_at(rise - 2) >> b & 1 and w[0] <= rise]
+                  if enable_at(rise - 2) >> b & 1 and w[0] <= rise - 2 <= w[1]]
         if others:
             continue
         near = [f for f in flagged if f["first"] - 1400 <= rise - 2 <= f["last"] + EVENT_SLACK]
