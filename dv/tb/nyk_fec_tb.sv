@@ -551,12 +551,15 @@ module nyk_fec_tb #(
       void'($sscanf(resets[k], "rst %d %d", at, length));
       while (global_cycle < at) @(posedge clk);
       while (fw_busy) @(posedge clk);
+      // Claim the bus in this time step so that no firmware access starts with the reset.
+      fw_busy = 1'b1;
       rst <= 1'b1;
       segment <= segment + 1;
       info_force = 1'b1;
       llr_force = 1'b1;
       repeat (length - 1) @(posedge clk);
-      $fdisplay(fd_segment, "%0d %0d", segment, global_cycle + 2);
+      // A one-cycle reset gets here before the segment number has moved.
+      $fdisplay(fd_segment, "%0d %0d", (length > 1) ? segment : segment + 1, global_cycle + 2);
       first_cycle_access();
     end
   endtask
