@@ -22,8 +22,8 @@ REQUEST_UNLOCKED = 8
 # Time from a target change (CSR write or accepted request) to the first
 # frame start that must act on it.
 TARGET_LATENCY = 256
-# Lead of the fill-or-data decision before the frame start on the line.
-FILL_DECISION_LEAD = 64
+# An information frame complete in cycle t goes into the first frame starting at t + 200 or later.
+FILL_DECISION_LEAD = 200
 # Frames still decoding this long before release are stopped, below full size.
 STOP_LEAD = 200
 FULL_LIFT = 256
