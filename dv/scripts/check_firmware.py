@@ -738,3 +738,6 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
             summary["fill_first_checked"] = summary.get("fill_first_checked", 0) + 1
     if option.get("reset_cover"):
         reset_cover(run, segment, predicted, report, summary)
+        if segment > 0:
+            summary["delivered_after_reset"] = min(summary.get("delivered_after_reset", 1 << 30),
+                                                   len(info_out))
