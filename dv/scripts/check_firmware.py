@@ -689,6 +689,21 @@ def check_estimate_hold(run, segment, reads, registers, regmap, report, summary)
     summary["estimate_holds"] = summary.get("estimate_holds", 0) + held
 
 
+# LINE FRAME CUT BY A RESET
+def add_cut_frame(run, segment, line_frames, events):
+    """A line frame that a reset cuts short may or may not have been counted as sent."""
+    if segment + 1 not in run["segments"] or not line_frames:
+        return
+    rows = [r for r in run["mcode"].get(segment, []) if int(r[1]) > line_frames[-1]["end"]]
+    if len(rows) < 4:
+        return
+    words = [int(r[2], 16) for r in rows[:4]]
+    align = sum(word << (16 * k) for k, word in enumerate(words))
+    from check_top import ALIGN_WORD
+    name = "frames_sent" if align == ALIGN_WORD else "fill_frames_sent"
+    events[name].append((int(rows[0][1]), 0, 1))
+
+
 # RESET
 def reset_cover(run, segment, predicted, report, summary):
     """What was in flight when the reset that ends this segment came."""

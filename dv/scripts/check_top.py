@@ -722,6 +722,8 @@ def main():
                                      transactions.events) or []
         check_sent_data(run, segment, predicted, line_frames, report, summary)
         events = counter_events(run, segment, transactions, predicted, line_frames, info_out)
+        if "firmware" in run["case"]:
+            check_firmware.add_cut_frame(run, segment, line_frames, events)
         check_counters(run, segment, events, report, summary)
         check_status(run, segment, transactions, line_frames, report, summary)
         check_irq(run, segment, transactions, events, report, summary)
