@@ -167,6 +167,8 @@ def scenario_lines(case):
     for item in firmware:
         lines.append("fw " + " ".join(str(f) for f in item))
     for key, value in case.get("firmware", {}).get("tb", {}).items():
+        if isinstance(value, str):
+            value = header.resolve(value)
         lines.append(f"fw.{key} {value}")
     for item in case.get("rst", []):
         lines.append("rst " + " ".join(str(f) for f in item))

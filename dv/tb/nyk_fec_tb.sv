@@ -474,6 +474,8 @@ module nyk_fec_tb #(
   // A later reset holds rst for `length` cycles. At its last cycle every
   // input port is given a transfer so that the first cycle after reset
   // carries one on every port.
+  int first_read_address = 0;
+
   task automatic first_cycle_access();
     bit [1:0] response;
     bit [31:0] read_data;
@@ -488,7 +490,7 @@ module nyk_fec_tb #(
     s_axil_wstrb   <= 4'hF;
     s_axil_wvalid  <= 1'b1;
     s_axil_bready  <= 1'b1;
-    s_axil_araddr  <= 12'h000;
+    s_axil_araddr  <= 12'(first_read_address);
     s_axil_arvalid <= 1'b1;
     s_axil_rready  <= 1'b1;
     @(posedge clk);
@@ -526,9 +528,11 @@ module nyk_fec_tb #(
       if (!rst && s_axil_rvalid && s_axil_rready) begin
         s_axil_rready <= 1'b0;
         read_done |= 2;
-        if (s_axil_rdata != 32'h4E59_4B01) fail("first-cycle read of ID");
-        $fdisplay(fd_csr, "%0d %0d %0d R 000 %08h f %0d", segment, 0, seg_cycle, s_axil_rdata,
-                  s_axil_rresp);
+        if (first_read_address == 0 && s_axil_rdata != 32'h4E59_4B01) begin
+          fail("first-cycle read of ID");
+        end
+        $fdisplay(fd_csr, "%0d %0d %0d R %03h %08h f %0d", segment, 0, seg_cycle,
+                  12'(first_read_address), s_axil_rdata, s_axil_rresp);
       end
       if (seg_cycle > 64) begin
         fail("first-cycle AXI4-Lite access not answered");
@@ -921,6 +925,7 @@ module nyk_fec_tb #(
     fd_irq = $fopen({out_dir, "/irq.trc"}, "w");
     fd_axi = $fopen({out_dir, "/axi.trc"}, "w");
     axi_strict = scenario.get_int("fw.strict_axi", 0) != 0;
+    first_read_address = scenario.get_int("fw.first_read", 0);
 
     self_check_encoder();
 
