@@ -151,8 +151,8 @@ class RegisterFile:
         self.values = dict(regmap.reset)
         self.committed = (tuple(self.values[a] for a in regmap.thresholds),
                           self.values[regmap.hysteresis])
-        self.history = {a: [(-1, v)] for a, v in self.values.items()}
-        self.commits = [(-1, self.committed)]
+        self.history = {a: [(-10 ** 9, v)] for a, v in self.values.items()}
+        self.commits = [(-10 ** 9, self.committed)]
         self.clears = []          # (effect cycle, bits)
         self.counter_writes = []  # (effect cycle, snapshot, clear)
 
