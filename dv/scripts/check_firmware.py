@@ -689,6 +689,49 @@ def check_estimate_hold(run, segment, reads, registers, regmap, report, summary)
     summary["estimate_holds"] = summary.get("estimate_holds", 0) + held
 
 
+# FILL SEQUENCE
+FILL_SEED = 0x7FFFFF
+
+
+def fill_words(state, bits):
+    """The next bits of the fill sequence as 64-bit words, and the state after them."""
+    words = []
+    word = 0
+    for n in range(bits):
+        q = (state >> 22 ^ state >> 17) & 1
+        state = (state << 1 & FILL_SEED) | q
+        word |= q << (n % 64)
+        if n % 64 == 63:
+            words.append(word)
+            word = 0
+    return words, state
+
+
+def check_fill_sequence(run, segment, line_frames, report, summary):
+    """Fill frames carry the fill sequence, restarted by reset and run on across fill frames."""
+    import re
+    with open(os.path.join(regs_header.ROOT, "doc", "interface.rst")) as handle:
+        stated = re.search(r"first information beat of the first fill frame after reset is\s+"
+                           r"(0x[0-9A-Fa-f]+)", handle.read())
+    if stated is None or fill_words(FILL_SEED, 64)[0][0] != int(stated.group(1), 16):
+        report.fail("the fill sequence generator does not give the first beat the spec states")
+        return
+    state = FILL_SEED
+    checked = 0
+    for frame in line_frames:
+        if not frame["fill"]:
+            continue
+        want, state = fill_words(state, 24 * run["lift"])
+        checked += 1
+        if frame["words"] != want:
+            wrong = sum(1 for a, b in zip(frame["words"], want) if a != b)
+            report.fail(f"seg {segment}: fill frame {checked} at {frame['start']} carries "
+                        f"{frame['words'][0]:016x} first, the fill sequence gives {want[0]:016x} "
+                        f"({wrong} of {len(want)} words differ)")
+            break
+    summary["fill_frames_compared"] = summary.get("fill_frames_compared", 0) + checked
+
+
 # LINE FRAME CUT BY A RESET
 def add_cut_frame(run, segment, line_frames, events):
     """A line frame that a reset cuts short may or may not have been counted as sent."""
@@ -751,6 +794,8 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
             report.fail(f"seg {segment}: the first line frame is not a fill frame at rate {RATE_MAX}")
         else:
             summary["fill_first_checked"] = summary.get("fill_first_checked", 0) + 1
+    if option.get("fill_sequence"):
+        check_fill_sequence(run, segment, line_frames, report, summary)
     if option.get("reset_cover"):
         reset_cover(run, segment, predicted, report, summary)
         if segment > 0:
