@@ -711,8 +711,8 @@ def check_fill_sequence(run, segment, line_frames, report, summary):
     """Fill frames carry the fill sequence, restarted by reset and run on across fill frames."""
     import re
     with open(os.path.join(regs_header.ROOT, "doc", "interface.rst")) as handle:
-        stated = re.search(r"first information beat of the first fill frame after reset is\s+"
-                           r"(0x[0-9A-Fa-f]+)", handle.read())
+        stated = re.search(r"first information beat of the first fill frame after reset is "
+                           r"(0x[0-9A-Fa-f]+)", " ".join(handle.read().split()))
     if stated is None or fill_words(FILL_SEED, 64)[0][0] != int(stated.group(1), 16):
         report.fail("the fill sequence generator does not give the first beat the spec states")
         return
