@@ -1,6 +1,7 @@
 """Register-level checks of a top-level run: register file, policy, recommender, counters, irq."""
 import bisect
 import os
+import re
 
 import numpy as np
 
@@ -21,6 +22,7 @@ class RegisterMap:
     def __init__(self, header):
         value = header.value
         self.header = header
+        self.id_address = value("NYK_ID")
         self.id_value = value("NYK_ID_VALUE")
         self.thresholds = [header.call("NYK_THRESHOLD", e) for e in range(value("NYK_THRESHOLD_COUNT"))]
         self.counters = [value("NYK_COUNTER_FIRST") + 4 * k for k in range(value("NYK_COUNTER_COUNT"))]
@@ -228,7 +230,7 @@ def check_registers(run, segment, writes, reads, regmap, report, summary):
             want = 0
         elif access == "rw":
             want = registers.values[address]
-        elif address == next(a for a, n in regmap.names.items() if n == "ID"):
+        elif address == regmap.id_address:
             want = regmap.id_value
         if item["response"] != response:
             report.fail(f"seg {segment}: read of {address:03x} at {item['t']} answered "
@@ -709,7 +711,6 @@ def fill_words(state, bits):
 
 def check_fill_sequence(run, segment, line_frames, report, summary):
     """Fill frames carry the fill sequence, restarted by reset and run on across fill frames."""
-    import re
     with open(os.path.join(regs_header.ROOT, "doc", "interface.rst")) as handle:
         stated = re.search(r"first information beat of the first fill frame after reset is "
                            r"(0x[0-9A-Fa-f]+)", " ".join(handle.read().split()))
