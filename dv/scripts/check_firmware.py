@@ -8,6 +8,7 @@ import numpy as np
 import regs_header
 
 RATE_MAX = 8
+FIRST_LINE_BEAT = 4
 DECISION_LEAD = 4           # the encoder samples target and request this long before a frame
 WIDE = 400                  # latency allowed to a counted event without a known time
 ESTIMATE_LATENCY = 2500     # from a frame's close to the recommendation that its estimate gives
@@ -795,6 +796,10 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
             report.fail(f"seg {segment}: the first line frame is not a fill frame at rate {RATE_MAX}")
         else:
             summary["fill_first_checked"] = summary.get("fill_first_checked", 0) + 1
+        rows = run["mcode"].get(segment, [])
+        if rows and int(rows[0][1]) != FIRST_LINE_BEAT:
+            report.fail(f"seg {segment}: first m_code beat at {rows[0][1]}, expected "
+                        f"{FIRST_LINE_BEAT} cycles after rst falls")
     if option.get("fill_sequence"):
         check_fill_sequence(run, segment, line_frames, report, summary)
     if option.get("reset_cover"):
