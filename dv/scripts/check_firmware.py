@@ -505,6 +505,93 @@ def check_counter_chain(run, segment, registers, reads, events, regmap, report, 
     summary["counter_chain_exact"] = summary.get("counter_chain_exact", 0) + exact
 
 
+# SNAPSHOT AND CLEAR AGAINST ONE INCREMENT
+STEP_REACH = 16
+
+
+def counter_steps(run, segment, registers, reads, line_frames, info_out, report, summary):
+    """Where a snapshot and a clear swept across one periodic increment stop counting it.
+
+    A snapshot in the cycle of an increment leaves it out and a clear in that
+    cycle keeps it, so the first snapshot offset that counts the increment is
+    exactly one more than the last clear offset that keeps it. The increment's
+    own latency cancels out.
+    """
+    from check_top import COUNTERS
+    names = {"frames_delivered": ["frames_delivered"],
+             "frames_sent": ["frames_sent", "fill_frames_sent"]}
+    times = {"frames_delivered": sorted(f["last"] for f in info_out),
+             "frames_sent": sorted(f["start"] for f in line_frames)}
+    control = registers.counter_writes
+    for counter, parts in names.items():
+        events = times[counter]
+
+        def value(read_after, before):
+            got = {}
+            for read in reads:
+                if read_after < read["t"] and (before is None or read["t"] <= before) and \
+                        read["address"] in COUNTERS and COUNTERS[read["address"]] in parts:
+                    got.setdefault(COUNTERS[read["address"]], read["data"])
+            return sum(got.values()) if len(got) == len(parts) else None
+
+        def nearest(cycle):
+            close = [e for e in events if abs(e - cycle) <= STEP_REACH]
+            return close[0] if len(close) == 1 else None
+
+        def near(cycle):
+            return any(abs(e - cycle) <= STEP_REACH for e in events)
+
+        snapshots, clears = {}, {}
+        last_clear = None
+        fresh = False
+        for k, (effect, snapshot, clear) in enumerate(control):
+            if clear and not snapshot:
+                last_clear, fresh = effect, True
+                continue
+            if not snapshot or clear:
+                last_clear = None
+                continue
+            following = control[k + 1][0] if k + 1 < len(control) else None
+            seen = value(effect, following)
+            if seen is None or last_clear is None:
+                continue
+            event = nearest(effect)
+            if event is not None and not near(last_clear):
+                before = sum(1 for e in events if last_clear <= e < effect - STEP_REACH)
+                snapshots.setdefault(effect - event, set()).add(seen - before)
+            event = nearest(last_clear)
+            if event is not None and fresh and not near(effect):
+                others = sum(1 for e in events if last_clear + STEP_REACH < e < effect)
+                clears.setdefault(last_clear - event, set()).add(seen - others)
+            fresh = False
+
+        def step(outcomes, rising):
+            if any(len(v) != 1 or not v <= {0, 1} for v in outcomes.values()):
+                report.fail(f"seg {segment}: {counter} around one increment counts "
+                            f"{sorted((k, sorted(v)) for k, v in outcomes.items())}")
+                return None
+            offsets = sorted(outcomes)
+            flags = [next(iter(outcomes[k])) for k in offsets]
+            if flags != sorted(flags, reverse=not rising) or len(set(flags)) != 2:
+                report.fail(f"seg {segment}: {counter} sweep does not show one step "
+                            f"({list(zip(offsets, flags))})")
+                return None
+            return offsets, flags
+
+        taken = step(snapshots, True)
+        kept = step(clears, False)
+        if taken is None or kept is None:
+            continue
+        first_taken = min(k for k, f in zip(*taken) if f)
+        last_kept = max(k for k, f in zip(*kept) if f)
+        summary[f"step_{counter}"] = [first_taken, last_kept]
+        if first_taken - last_kept != 1:
+            report.fail(f"seg {segment}: {counter} is first in a snapshot {first_taken} cycles "
+                        f"after the event and last kept by a clear {last_kept} cycles after it, "
+                        "so a snapshot and a clear in one cycle do not split the increment as "
+                        "the spec says")
+
+
 # INTERRUPT
 def sticky_windows(run, segment, transactions, predicted, info_out, events):
     """(earliest, latest, sure) of every event of each IRQ_STATUS bit."""
@@ -784,6 +871,8 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
     if option.get("recommender"):
         check_recommender(run, segment, line_frames, reads, transactions, registers,
                           option["recommender"], report, summary)
+    if option.get("counter_steps"):
+        counter_steps(run, segment, registers, reads, line_frames, info_out, report, summary)
     if option.get("counter_chain"):
         check_counter_chain(run, segment, registers, reads, events, regmap, report, summary)
     if option.get("irq_model"):
