@@ -114,6 +114,7 @@ module nyk_fec_tb #(
   int              fd_segment;
   int              fd_irq;
   int              fd_follow;
+  int              fd_axi;
   int              peer_last_cycle = 0;
   bit              peer_done = 1'b0;
   bit              fw_busy = 1'b0;
@@ -401,6 +402,75 @@ module nyk_fec_tb #(
               response);
   endtask
 
+  // EXACT-CYCLE ACCESSES
+  // Address and data go out together in the cycle after the call and every
+  // ready of the response side is already high, so the handshake cycle is
+  // fixed by the block alone. The response ready is dropped at the falling
+  // edge, because clearing it in the time step in which the next access
+  // raises it again loses the raise in the simulator.
+  task automatic axi_write_exact(bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
+                                 output bit [1:0] response);
+    int start;
+    start = seg_cycle;
+    s_axil_awaddr  <= address;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= strobe;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_bready  <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!s_axil_awready || rst);
+        s_axil_awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!s_axil_wready || rst);
+        s_axil_wvalid <= 1'b0;
+      end
+    join
+    while (!s_axil_bvalid || rst) @(posedge clk);
+    response = s_axil_bresp;
+    $fdisplay(fd_csr, "%0d %0d %0d W %03h %08h %1h %0d", segment, start, seg_cycle, address,
+              data, strobe, response);
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axi_read_exact(bit [11:0] address, output bit [31:0] data,
+                                output bit [1:0] response);
+    int start;
+    start = seg_cycle;
+    s_axil_araddr  <= address;
+    s_axil_arvalid <= 1'b1;
+    s_axil_rready  <= 1'b1;
+    do @(posedge clk); while (!s_axil_arready || rst);
+    s_axil_arvalid <= 1'b0;
+    while (!s_axil_rvalid || rst) @(posedge clk);
+    data = s_axil_rdata;
+    response = s_axil_rresp;
+    $fdisplay(fd_csr, "%0d %0d %0d R %03h %08h f %0d", segment, start, seg_cycle, address, data,
+              response);
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  // The simulator's $sscanf gives -1 when the line ends before the last
+  // conversion, so the fields of a short operation are counted here.
+  function automatic int field_count(string line);
+    int count;
+    bit in_token;
+    count = 0;
+    in_token = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n") in_token = 1'b0;
+      else if (!in_token) begin
+        in_token = 1'b1;
+        count++;
+      end
+    end
+    return count - 1;
+  endfunction
+
   task automatic firmware();
     string ops[$];
     string kind;
@@ -419,12 +489,29 @@ module nyk_fec_tb #(
       expected_response = 0;
       fields = $sscanf(ops[k], "fw %d %s %h %h %h %d", at, kind, address, data, extra,
                        expected_response);
+      fields = field_count(ops[k]);
       while (global_cycle < at || fw_busy || rst) @(posedge clk);
       fw_busy = 1'b1;
       if (kind == "write") begin
         axi_write(12'(address), data, (fields >= 5) ? 4'(extra) : 4'hF, response);
         if (fields >= 6 && response != 2'(expected_response)) begin
           fail($sformatf("write %03h answered %0d, expected %0d", address, response,
+                         expected_response));
+        end
+      end else if (kind == "wx") begin
+        axi_write_exact(12'(address), data, (fields >= 5) ? 4'(extra) : 4'hF, response);
+        if (fields >= 6 && response != 2'(expected_response)) begin
+          fail($sformatf("write %03h answered %0d, expected %0d", address, response,
+                         expected_response));
+        end
+      end else if (kind == "rx") begin
+        axi_read_exact(12'(address), read_data, response);
+        if (fields >= 4 && (read_data & extra) != (data & extra)) begin
+          fail($sformatf("read %03h gave %08h, expected %08h under mask %08h", address,
+                         read_data, data, extra));
+        end
+        if (fields >= 6 && response != 2'(expected_response)) begin
+          fail($sformatf("read %03h answered %0d, expected %0d", address, response,
                          expected_response));
         end
       end else if (kind == "read") begin
@@ -446,6 +533,8 @@ module nyk_fec_tb #(
   // A later reset holds rst for `length` cycles. At its last cycle every
   // input port is given a transfer so that the first cycle after reset
   // carries one on every port.
+  int first_read_address = 0;
+
   task automatic first_cycle_access();
     bit [1:0] response;
     bit [31:0] read_data;
@@ -460,7 +549,7 @@ module nyk_fec_tb #(
     s_axil_wstrb   <= 4'hF;
     s_axil_wvalid  <= 1'b1;
     s_axil_bready  <= 1'b1;
-    s_axil_araddr  <= 12'h000;
+    s_axil_araddr  <= 12'(first_read_address);
     s_axil_arvalid <= 1'b1;
     s_axil_rready  <= 1'b1;
     @(posedge clk);
@@ -498,9 +587,11 @@ module nyk_fec_tb #(
       if (!rst && s_axil_rvalid && s_axil_rready) begin
         s_axil_rready <= 1'b0;
         read_done |= 2;
-        if (s_axil_rdata != 32'h4E59_4B01) fail("first-cycle read of ID");
-        $fdisplay(fd_csr, "%0d %0d %0d R 000 %08h f %0d", segment, 0, seg_cycle, s_axil_rdata,
-                  s_axil_rresp);
+        if (first_read_address == 0 && s_axil_rdata != 32'h4E59_4B01) begin
+          fail("first-cycle read of ID");
+        end
+        $fdisplay(fd_csr, "%0d %0d %0d R %03h %08h f %0d", segment, 0, seg_cycle,
+                  12'(first_read_address), s_axil_rdata, s_axil_rresp);
       end
       if (seg_cycle > 64) begin
         fail("first-cycle AXI4-Lite access not answered");
@@ -523,12 +614,15 @@ module nyk_fec_tb #(
       void'($sscanf(resets[k], "rst %d %d", at, length));
       while (global_cycle < at) @(posedge clk);
       while (fw_busy) @(posedge clk);
+      // Claim the bus in this time step so that no firmware access starts with the reset.
+      fw_busy = 1'b1;
       rst <= 1'b1;
       segment <= segment + 1;
       info_force = 1'b1;
       llr_force = 1'b1;
       repeat (length - 1) @(posedge clk);
-      $fdisplay(fd_segment, "%0d %0d", segment, global_cycle + 2);
+      // A one-cycle reset gets here before the segment number has moved.
+      $fdisplay(fd_segment, "%0d %0d", (length > 1) ? segment : segment + 1, global_cycle + 2);
       first_cycle_access();
     end
   endtask
@@ -571,6 +665,48 @@ module nyk_fec_tb #(
       $fdisplay(fd_segment, "first %0d %0d %0d %0d %0d %0d", segment,
                 s_info_tvalid && s_info_tready, s_llr_valid, s_axil_awvalid && s_axil_awready,
                 s_axil_wvalid && s_axil_wready, s_axil_arvalid && s_axil_arready);
+    end
+  end
+
+  // AXI4-LITE HANDSHAKES
+  logic axi_bvalid_seen = 1'b0;
+  logic axi_rvalid_seen = 1'b0;
+  always @(posedge clk) begin
+    if (started && !rst) begin
+      if (s_axil_awvalid && s_axil_awready) $fdisplay(fd_axi, "%0d %0d AW %03h", segment, seg_cycle, s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) $fdisplay(fd_axi, "%0d %0d W %08h %1h", segment, seg_cycle, s_axil_wdata, s_axil_wstrb);
+      if (s_axil_bvalid && !axi_bvalid_seen) $fdisplay(fd_axi, "%0d %0d BV %0d", segment, seg_cycle, s_axil_bresp);
+      if (s_axil_bvalid && s_axil_bready) $fdisplay(fd_axi, "%0d %0d B %0d", segment, seg_cycle, s_axil_bresp);
+      if (s_axil_arvalid && s_axil_arready) $fdisplay(fd_axi, "%0d %0d AR %03h", segment, seg_cycle, s_axil_araddr);
+      if (s_axil_rvalid && !axi_rvalid_seen) $fdisplay(fd_axi, "%0d %0d RV %08h", segment, seg_cycle, s_axil_rdata);
+      if (s_axil_rvalid && s_axil_rready) $fdisplay(fd_axi, "%0d %0d R %08h %0d", segment, seg_cycle, s_axil_rdata, s_axil_rresp);
+    end
+    axi_bvalid_seen <= s_axil_bvalid && !(s_axil_bvalid && s_axil_bready) && !rst;
+    axi_rvalid_seen <= s_axil_rvalid && !(s_axil_rvalid && s_axil_rready) && !rst;
+  end
+
+  // READIES HELD LOW WHILE AN ACCESS IS OPEN
+  bit axi_strict = 1'b0;
+  bit aw_open = 1'b0;
+  bit w_open = 1'b0;
+  bit ar_open = 1'b0;
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_open <= 1'b0;
+      w_open <= 1'b0;
+      ar_open <= 1'b0;
+    end else if (started) begin
+      if (axi_strict && aw_open && s_axil_awready) fail("awready high while a write is open");
+      if (axi_strict && w_open && s_axil_wready) fail("wready high while a write is open");
+      if (axi_strict && ar_open && s_axil_arready) fail("arready high while a read is open");
+      if (s_axil_awvalid && s_axil_awready) aw_open <= 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_open <= 1'b1;
+      if (s_axil_bvalid && s_axil_bready) begin
+        aw_open <= 1'b0;
+        w_open <= 1'b0;
+      end
+      if (s_axil_arvalid && s_axil_arready) ar_open <= 1'b1;
+      if (s_axil_rvalid && s_axil_rready) ar_open <= 1'b0;
     end
   end
 
@@ -849,6 +985,9 @@ module nyk_fec_tb #(
     fd_segment = $fopen({out_dir, "/segments.trc"}, "w");
     fd_irq = $fopen({out_dir, "/irq.trc"}, "w");
     fd_follow = $fopen({out_dir, "/follow.trc"}, "w");
+    fd_axi = $fopen({out_dir, "/axi.trc"}, "w");
+    axi_strict = scenario.get_int("fw.strict_axi", 0) != 0;
+    first_read_address = scenario.get_int("fw.first_read", 0);
 
     self_check_encoder();
     self_check_fill();
@@ -883,6 +1022,7 @@ module nyk_fec_tb #(
     $fclose(fd_segment);
     $fclose(fd_irq);
     $fclose(fd_follow);
+    $fclose(fd_axi);
     $display("TB_RESULT errors=%0d cycles=%0d", errors, global_cycle);
     if (errors != 0) $fatal(1, "testbench found %0d errors", errors);
     $finish;
