@@ -473,6 +473,13 @@ missed. Its control word stays accepted. This closes the case of a frame whose
 word falsely passes CRC with the expected rate after every announcement of a
 change was lost.
 
+A shorter length of a confirmed frame is known to win only once N(CURRENT) has
+been tested. From the first of N(0), ..., N(CURRENT - 1) after which a good
+alignment word is found until that test, the stream is therefore also written
+to a second frame buffer holding the frame that begins there. That copy is
+the next frame when N(CURRENT) holds no good alignment word, and is discarded
+without a count when it does. Only the first such length takes a buffer.
+
 Any other frame is unconfirmed: its control word failed, or it is valid but
 carries an unexpected CURRENT. An unconfirmed frame in LOCKED ends at the
 first of the nine lengths N(0), ..., N(8) after which a good alignment word
@@ -776,7 +783,8 @@ L(e), the check deadline and the decoder's cycles per iteration do not change
 with Z. The accuracy and throughput targets apply at Z = 256.
 
 Note that at a smaller Z the line carries each frame as a burst followed by
-idle cycles, so the length of an unconfirmed frame is only decided when the
-next frame's beats arrive, several hundred cycles after its stamp. Such a
-frame can reach R - 200 before its eighth iteration and is then stopped as
-described under `Early stop`_.
+idle cycles. The length of every frame received in LOCKED is decided by the
+alignment word that follows it, so it is only decided when the next frame's
+beats arrive, several hundred cycles after its stamp. Such a frame can reach
+R - 200 before its eighth iteration and is then stopped as described under
+`Early stop`_.

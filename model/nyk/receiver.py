@@ -269,6 +269,54 @@ class _Receiver:
         self.out.transactions.append({"kind": "abort", "frame": frame.index, "reason": reason,
                                       "cycle": frame.decided_cycle})
 
+    # LENGTH OF A CONFIRMED FRAME
+    def settle_confirmed(self, frame, expected):
+        """Rate, decision bit and latest bit of a confirmed frame in LOCKED, None when open.
+
+        The frame ends after N(expected) when a good alignment word follows
+        there. Otherwise the first of the nine lengths with a good word wins,
+        and N(expected) stands when there is none. A shorter length is only
+        known to win once N(expected) has been tested, so the frame that
+        begins at the first shorter good word holds a second buffer until
+        then, and loses it when N(expected) holds a good word too.
+        """
+        stream = self.stream
+        position = frame.start
+
+        def at(rate):
+            return position + frame_bits(rate, self.lift)
+
+        end = at(expected)
+        if not stream.has(end, ALIGN_BITS):
+            return None
+        shorter = next((r for r in range(expected) if stream.good(at(r))), None)
+        rate = None
+        speculative = None
+        decided = end + ALIGN_BITS - 1
+        if stream.good(end):
+            rate = expected
+            speculative = shorter
+        elif shorter is not None:
+            rate = shorter
+        else:
+            for length_rate in range(expected + 1, RATE_MAX + 1):
+                if not stream.has(at(length_rate), ALIGN_BITS):
+                    return None
+                if stream.good(at(length_rate)):
+                    rate = length_rate
+                    decided = at(length_rate) + ALIGN_BITS - 1
+                    speculative = expected
+                    break
+            if rate is None:
+                rate = expected
+                decided = at(RATE_MAX) + ALIGN_BITS - 1
+        # The deciding header is read whole before the result leaves the hunter
+        latest = decided + HEADER_BITS - ALIGN_BITS + LANES
+        if speculative is not None:
+            copy = self.start_frame(at(speculative))
+            self.abort(copy, "speculative", decided, latest)
+        return rate, decided, latest
+
     # STATE MACHINE
     def run(self):
         stream = self.stream
@@ -348,15 +396,16 @@ class _Receiver:
             control = stream.control_word(position)
             if control is not None and control["current"] == expected:
                 frame.confirmed = True
-                end = position + frame_bits(expected, self.lift)
-                if not stream.has(position, end - position):
+                settled = self.settle_confirmed(frame, expected)
+                if settled is None:
                     frame.outcome = "open"
                     break
                 frame.control = control
                 self.accept(control, position + HEADER_BITS - 1)
-                self.close(frame, expected, end - 1, end - 1)
-                previous_decided = previous_latest = end - 1
-                position = end
+                rate, decided, latest = settled
+                self.close(frame, rate, decided, latest)
+                previous_decided, previous_latest = decided, latest
+                position += frame_bits(rate, self.lift)
                 continue
 
             # Unconfirmed: first of the nine lengths with a good alignment word
@@ -421,7 +470,7 @@ def predict(llr_trace, lift, hunt_threshold=6, early_stop=True):
 
     Fill frames are listed with fill set and delivered clear, because they
     are decoded and checked but leave no beat on m_info. A frame is marked
-    unconfirmed when its length was decided by the next alignment word.
+    unconfirmed when its control word did not confirm its expected rate.
     """
     from nyk import code, decoder
 

@@ -50,6 +50,8 @@ class Line:
             self.codewords.append(bits[HEADER_BITS:] ^ scrambler)
             pieces.append(bits)
             position += bits.size
+        # The line goes on with one more header, so that the last frame's end is seen
+        pieces.append(bits[:HEADER_BITS])
         pieces.append(self.rng.integers(0, 2, tail).astype(np.uint8))
         self.bits = np.concatenate(pieces)
         magnitude = self.rng.integers(1, 16, self.bits.size)
@@ -281,6 +283,63 @@ def test_wrong_rate_word_is_failed():
     trace, result = run_line(line)
     equal(closed_indices(line, result), list(range(2, 10)))
     equal(result.counts["cw_failed"], 1)
+
+def forged_step(old, new):
+    """A step whose four announcements are lost and whose first new frame claims the old rate."""
+    rates = [old] * 7 + [new] * 7
+    words = rate_plan(rates)
+    words[7] = header.control_word(old, old, 0, 8)
+    line = Line(TABLE, rates, words=words, seed=old * 10 + new + 100)
+    for k in range(3, 7):
+        line.fail_control(k)
+    trace, result = run_line(line)
+    equal(closed_indices(line, result), list(range(2, 14)))
+    for frame, k in zip(result.closed(), range(2, 14)):
+        check_frame(line, trace, frame, k)
+    forged = result.closed()[5]
+    assert forged.confirmed and forged.control["current"] == old
+    # The forged word stays accepted, so only the four lost words count
+    equal(result.counts["cw_failed"], 4)
+    equal(result.counts["headers_missed"], 0)
+    equal(result.counts["rx_rate"], new)
+    return result
+
+def test_forged_current_to_shorter():
+    result = forged_step(8, 0)
+    equal(result.aborted(), [])
+
+def test_forged_current_to_longer():
+    result = forged_step(0, 8)
+    # The copies at N(0) of the forged frame and of the frame after it
+    equal([f.outcome for f in result.aborted()], ["speculative"] * 2)
+
+def test_confirmed_end_beats_shorter_word():
+    rates = [6] * 10
+    line = Line(TABLE, rates, seed=66)
+    # An alignment word inside frame 5 at N(2) loses to the one at N(6)
+    inside = line.starts[5] + receiver.frame_bits(2, LIFT)
+    align = np.array([(header.ALIGN_WORD >> j) & 1 for j in range(ALIGN_BITS)])
+    line.llr[inside:inside + ALIGN_BITS] = np.where(align == 0, 9, -9)
+    trace, result = run_line(line)
+    equal(closed_indices(line, result), list(range(2, 10)))
+    equal([f.start for f in result.aborted()], [inside])
+    equal(result.counts["headers_missed"], 0)
+    equal(result.counts["cw_failed"], 0)
+
+def test_confirmed_frame_without_next_header():
+    line = Line(TABLE, [3] * 10, seed=33)
+    line.flip_align(6, 25)
+    trace, result = run_line(line)
+    equal(closed_indices(line, result), list(range(2, 10)))
+    for frame, k in zip(result.closed(), range(2, 10)):
+        check_frame(line, trace, frame, k)
+    # Frame 5 is confirmed, searched all nine lengths and kept N(3)
+    frame = result.closed()[3]
+    assert frame.confirmed
+    equal(frame.decided_cycle, line.cycle_of_bit(
+        trace, line.starts[5] + receiver.frame_bits(8, LIFT) + ALIGN_BITS - 1))
+    equal(result.aborted(), [])
+    equal(result.counts["headers_missed"], 1)
 
 # SLIPS
 def slip(count):
