@@ -88,7 +88,14 @@
 `define NYK_PN_SEED 15'h7FFF
 
 // RATE POLICY AND REQUEST
+`define NYK_COUNTDOWN_W 2
 `define NYK_COUNTDOWN_START 2'd3
 `define NYK_REQUEST_REPEATS 3
+
+// RECEIVE SYNCHRONISER
+`define NYK_CW_FIELDS_W 14       // control-word bits 13:0, CURRENT to REQUEST
+`define NYK_OFFSET_W 4           // lane offset of a header within its beat
+`define NYK_HUNT_THRESHOLD_W 5
+`define NYK_SYNC_LANES 2         // frames written at once
 
 `endif

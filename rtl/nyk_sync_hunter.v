@@ -4,32 +4,37 @@
 module nyk_sync_hunter #(
     parameter SEQ_W = 12
 ) (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire                      beat_valid,
-    input  wire [`NYK_LLR_BUS_W-1:0] beat_llr,            // saturated, never -16
-    input  wire [         SEQ_W-1:0] beat_seq,
-    input  wire [               4:0] cfg_hunt_threshold,
-    input  wire [               3:0] lock_offset,
-    output reg                       result_valid,
-    output reg  [         SEQ_W-1:0] result_seq,          // beat holding the window start
-    output reg                       lock_good,
-    output reg                       lock_fill,
-    output reg                       lock_cw_valid,
-    output reg  [              13:0] lock_cw,
-    output reg                       first_valid,         // lowest candidate of the beat
-    output reg  [               3:0] first_offset,
-    output reg  [              13:0] first_cw,
-    output reg                       after_valid,         // lowest candidate above lock_offset
-    output reg  [               3:0] after_offset,
-    output reg  [              13:0] after_cw
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire                             beat_valid,
+    input  wire [       `NYK_LLR_BUS_W-1:0] beat_llr,            // saturated, never -16
+    input  wire [                SEQ_W-1:0] beat_seq,
+    input  wire [`NYK_HUNT_THRESHOLD_W-1:0] cfg_hunt_threshold,
+    input  wire [        `NYK_OFFSET_W-1:0] lock_offset,
+    output reg                              result_valid,
+    output reg  [                SEQ_W-1:0] result_seq,          // beat holding the window start
+    output reg                              lock_good,
+    output reg                              lock_fill,
+    output reg                              lock_cw_valid,
+    output reg  [     `NYK_CW_FIELDS_W-1:0] lock_cw,
+    output reg                              first_valid,         // lowest candidate of the beat
+    output reg  [        `NYK_OFFSET_W-1:0] first_offset,
+    output reg  [     `NYK_CW_FIELDS_W-1:0] first_cw,
+    output reg                              after_valid,         // lowest candidate above lock_offset
+    output reg  [        `NYK_OFFSET_W-1:0] after_offset,
+    output reg  [     `NYK_CW_FIELDS_W-1:0] after_cw
 );
 
   localparam LANES = `NYK_LINE_W;
   localparam LLR_W = `NYK_LLR_W;
   localparam OFFSETS = LANES;
-  localparam FIELDS_W = 14;
+  localparam FIELDS_W = `NYK_CW_FIELDS_W;
+  localparam OFFSET_W = `NYK_OFFSET_W;
+  localparam THRESHOLD_W = `NYK_HUNT_THRESHOLD_W;
+  localparam CRC_W = `NYK_CW_BITS / 2;
+  localparam COPIES = 3;
   localparam GROUPS = 8;
+  localparam GROUP_BITS = `NYK_ALIGN_BITS / GROUPS;
   localparam GROUP_W = 4;
   localparam DIST_W = 7;
   localparam HISTORY_BEATS = 9;
@@ -105,14 +110,22 @@ module nyk_sync_hunter #(
   generate
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_offset
       wire [`NYK_ALIGN_BITS-1:0] window = hard_reg[offset+:`NYK_ALIGN_BITS] ^ `NYK_ALIGN_WORD;
-      wire [`NYK_CW_BITS-1:0] words[0:2];
-      wire [2:0] word_ok;
+      wire [`NYK_CW_BITS-1:0] words[0:COPIES-1];
+      wire [COPIES-1:0] word_ok;
 
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        wire [7:0] bits = window[group*8+:8];
-        assign s1_count[(offset*GROUPS+group)*GROUP_W+:GROUP_W] =
-            {3'b000, bits[0]} + {3'b000, bits[1]} + {3'b000, bits[2]} + {3'b000, bits[3]} +
-            {3'b000, bits[4]} + {3'b000, bits[5]} + {3'b000, bits[6]} + {3'b000, bits[7]};
+        wire [GROUP_BITS-1:0] bits = window[group*GROUP_BITS+:GROUP_BITS];
+        reg [GROUP_W-1:0] count;
+        integer bit_index;
+
+        always @(*) begin
+          count = {GROUP_W{1'b0}};
+          for (bit_index = 0; bit_index < GROUP_BITS; bit_index = bit_index + 1) begin
+            count = count + {{(GROUP_W - 1) {1'b0}}, bits[bit_index]};
+          end
+        end
+
+        assign s1_count[(offset*GROUPS+group)*GROUP_W+:GROUP_W] = count;
       end
 
       // Soft sum first, then the first copy, then the second
@@ -120,8 +133,8 @@ module nyk_sync_hunter #(
       assign words[1] = hard_reg[`NYK_CW1_LSB+offset+:`NYK_CW_BITS];
       assign words[2] = hard_reg[`NYK_CW2_LSB+offset+:`NYK_CW_BITS];
 
-      for (copy = 0; copy < 3; copy = copy + 1) begin : g_copy
-        wire [15:0] crc;
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        wire [CRC_W-1:0] crc;
         wire [`NYK_CW_BITS-1:0] word = words[copy];
 
         nyk_crc16 u_crc (
@@ -185,7 +198,7 @@ module nyk_sync_hunter #(
   reg [OFFSETS-1:0] s3_good;
   reg [OFFSETS-1:0] s3_fill;
   reg [DIST_W-1:0] distance;
-  wire [DIST_W-1:0] data_limit = {2'b00, cfg_hunt_threshold};
+  wire [DIST_W-1:0] data_limit = {{(DIST_W - THRESHOLD_W) {1'b0}}, cfg_hunt_threshold};
   wire [DIST_W-1:0] fill_limit = `NYK_ALIGN_BITS - data_limit;
 
   always @(*) begin
@@ -211,23 +224,23 @@ module nyk_sync_hunter #(
   wire [OFFSETS-1:0] above_lock = ~({OFFSETS{1'b1}} >> ~lock_offset);
   wire [OFFSETS-1:0] candidates_after = candidates & above_lock;
   reg first_found;
-  reg [3:0] first_index;
+  reg [OFFSET_W-1:0] first_index;
   reg after_found;
-  reg [3:0] after_index;
+  reg [OFFSET_W-1:0] after_index;
 
   always @(*) begin
     first_found = 1'b0;
-    first_index = 4'd0;
+    first_index = {OFFSET_W{1'b0}};
     after_found = 1'b0;
-    after_index = 4'd0;
+    after_index = {OFFSET_W{1'b0}};
     for (index = OFFSETS - 1; index >= 0; index = index - 1) begin
       if (candidates[index]) begin
         first_found = 1'b1;
-        first_index = index[3:0];
+        first_index = index[OFFSET_W-1:0];
       end
       if (candidates_after[index]) begin
         after_found = 1'b1;
-        after_index = index[3:0];
+        after_index = index[OFFSET_W-1:0];
       end
     end
   end
