@@ -10,6 +10,8 @@ rtl/nyk_enc_line.v
 rtl/nyk_enc.v
 rtl/nyk_sync_hunter.v
 rtl/nyk_sync_lane.v
+rtl/nyk_sync_request.v
+rtl/nyk_sync_start.v
 rtl/nyk_sync_tracker.v
 rtl/nyk_sync.v
 rtl/nyk_buf_frame.v

@@ -8,7 +8,7 @@ module nyk_sync #(
     input  wire                       rst,
     input  wire [ `NYK_LLR_BUS_W-1:0] s_llr_data,
     input  wire                       s_llr_valid,
-    input  wire [                4:0] cfg_hunt_threshold,
+    input  wire [`NYK_HUNT_THRESHOLD_W-1:0] cfg_hunt_threshold,
     input  wire [    `NYK_TIME_W-1:0] time_now,
     output wire                       fill_start,
     input  wire                       fill_grant,
@@ -41,7 +41,14 @@ module nyk_sync #(
   localparam RATE_W = `NYK_RATE_W;
   localparam BUF_W = `NYK_BUF_ID_W;
   localparam COL_W = `NYK_COL_W;
+  localparam FIELDS_W = `NYK_CW_FIELDS_W;
+  localparam OFFSET_W = `NYK_OFFSET_W;
+  localparam SYNC_LANES = `NYK_SYNC_LANES;
   localparam COLUMN_W = LIFT * LLR_W;
+  localparam JOINED_W = OFFSET_W + 1;  // lane index into two joined beats
+  localparam [LLR_W-1:0] LLR_MOST_NEGATIVE = {1'b1, {(LLR_W - 1) {1'b0}}};
+  localparam [LLR_W-1:0] LLR_LEAST = LLR_MOST_NEGATIVE + 1'b1;
+  localparam [JOINED_W-1:0] NEXT_BEAT = LANES;
   localparam DATA_W = 1 + BEAT_W + SEQ_W + TIME_W;
 
   // The data waits for the hunter (four stages after its history), the tracker
@@ -63,7 +70,7 @@ module nyk_sync #(
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       raw_llr = s_llr_data[lane*LLR_W+:LLR_W];
-      clipped_llr[lane*LLR_W+:LLR_W] = (raw_llr == 5'b10000) ? 5'b10001 : raw_llr;
+      clipped_llr[lane*LLR_W+:LLR_W] = (raw_llr == LLR_MOST_NEGATIVE) ? LLR_LEAST : raw_llr;
     end
   end
 
@@ -89,14 +96,14 @@ module nyk_sync #(
   wire lock_good;
   wire lock_fill;
   wire lock_cw_valid;
-  wire [13:0] lock_cw;
+  wire [FIELDS_W-1:0] lock_cw;
   wire first_valid;
-  wire [3:0] first_offset;
-  wire [13:0] first_cw;
+  wire [OFFSET_W-1:0] first_offset;
+  wire [FIELDS_W-1:0] first_cw;
   wire after_valid;
-  wire [3:0] after_offset;
-  wire [13:0] after_cw;
-  wire [3:0] lock_offset;
+  wire [OFFSET_W-1:0] after_offset;
+  wire [FIELDS_W-1:0] after_cw;
+  wire [OFFSET_W-1:0] lock_offset;
 
   nyk_sync_hunter #(
       .SEQ_W(SEQ_W)
@@ -127,12 +134,10 @@ module nyk_sync #(
   wire start_lane;
   wire [SEQ_W-1:0] start_seq;
   wire start_fill;
-  wire start_decided;
-  wire [RATE_W-1:0] start_rate;
   wire start_abort;
-  wire [1:0] decide_valid;
-  wire [2*RATE_W-1:0] decide_rate;
-  wire [1:0] drop_valid;
+  wire [SYNC_LANES-1:0] decide_valid;
+  wire [SYNC_LANES*RATE_W-1:0] decide_rate;
+  wire [SYNC_LANES-1:0] drop_valid;
 
   nyk_sync_tracker #(
       .LIFT (LIFT),
@@ -157,8 +162,6 @@ module nyk_sync #(
       .start_lane       (start_lane),
       .start_seq        (start_seq),
       .start_fill       (start_fill),
-      .start_decided    (start_decided),
-      .start_rate       (start_rate),
       .start_abort      (start_abort),
       .decide_valid     (decide_valid),
       .decide_rate      (decide_rate),
@@ -202,7 +205,8 @@ module nyk_sync #(
   reg [SEQ_W-1:0] aligned_seq_reg;
   reg [TIME_W-1:0] aligned_stamp_reg;
   wire [2*BEAT_W-1:0] joined_llr = {delay_llr, previous_llr_reg};
-  wire [4:0] aligned_first = (lock_offset == 4'd0) ? 5'd16 : {1'b0, lock_offset};
+  wire [JOINED_W-1:0] aligned_first =
+      (lock_offset == {OFFSET_W{1'b0}}) ? NEXT_BEAT : {1'b0, lock_offset};
   wire [LLR_W-1:0] joined_lane[0:2*LANES-1];
   wire [BEAT_W-1:0] aligned_llr;
 
@@ -212,8 +216,8 @@ module nyk_sync #(
       assign joined_lane[position] = joined_llr[position*LLR_W+:LLR_W];
     end
     for (position = 0; position < LANES; position = position + 1) begin : g_aligned
-      localparam [4:0] STEP = position;
-      wire [4:0] source = aligned_first + STEP;
+      localparam [JOINED_W-1:0] STEP = position;
+      wire [JOINED_W-1:0] source = aligned_first + STEP;
       assign aligned_llr[position*LLR_W+:LLR_W] = joined_lane[source];
     end
   endgenerate
@@ -231,21 +235,21 @@ module nyk_sync #(
   end
 
   // LANES
-  wire [1:0] lane_column;
-  wire [2*BUF_W-1:0] lane_buffer;
-  wire [2*COL_W-1:0] lane_index;
-  wire [2*COLUMN_W-1:0] lane_llr;
-  wire [1:0] finish_valid;
-  wire [1:0] finish_close;
-  wire [2*BUF_W-1:0] finish_buffer;
-  wire [2*RATE_W-1:0] finish_rate;
-  wire [1:0] finish_fill;
-  wire [2*TIME_W-1:0] finish_stamp;
-  reg [1:0] finish_taken;
+  wire [SYNC_LANES-1:0] lane_column;
+  wire [SYNC_LANES*BUF_W-1:0] lane_buffer;
+  wire [SYNC_LANES*COL_W-1:0] lane_index;
+  wire [SYNC_LANES*COLUMN_W-1:0] lane_llr;
+  wire [SYNC_LANES-1:0] finish_valid;
+  wire [SYNC_LANES-1:0] finish_close;
+  wire [SYNC_LANES*BUF_W-1:0] finish_buffer;
+  wire [SYNC_LANES*RATE_W-1:0] finish_rate;
+  wire [SYNC_LANES-1:0] finish_fill;
+  wire [SYNC_LANES*TIME_W-1:0] finish_stamp;
+  reg [SYNC_LANES-1:0] finish_taken;
 
   genvar index;
   generate
-    for (index = 0; index < 2; index = index + 1) begin : g_lane
+    for (index = 0; index < SYNC_LANES; index = index + 1) begin : g_lane
       nyk_sync_lane #(
           .LIFT (LIFT),
           .SEQ_W(SEQ_W)
@@ -257,8 +261,6 @@ module nyk_sync #(
           .arm_buffer   (fill_buffer),
           .arm_seq      (start_seq),
           .arm_fill     (start_fill),
-          .arm_decided  (start_decided),
-          .arm_rate     (start_rate),
           .arm_abort    (start_abort),
           .decide       (decide_valid[index]),
           .decide_rate  (decide_rate[index*RATE_W+:RATE_W]),
@@ -324,24 +326,24 @@ module nyk_sync #(
   // CLOSE AND ABORT
   // Lane 1 holds its record while its last column is still pending, so the
   // buffer unit never sees a write after the close or abort of that buffer.
-  wire [1:0] record_clear = {~pending_valid_reg, 1'b1};
-  wire [1:0] close_ready = finish_valid & finish_close & record_clear;
-  wire [1:0] abort_ready = finish_valid & ~finish_close & record_clear;
+  wire [SYNC_LANES-1:0] record_clear = {~pending_valid_reg, 1'b1};
+  wire [SYNC_LANES-1:0] close_ready = finish_valid & finish_close & record_clear;
+  wire [SYNC_LANES-1:0] abort_ready = finish_valid & ~finish_close & record_clear;
   wire close_pick = ~close_ready[0];
   wire abort_pick = ~abort_ready[0];
 
   always @(*) begin
-    finish_taken = 2'b00;
+    finish_taken = {SYNC_LANES{1'b0}};
     if (|close_ready) finish_taken[close_pick] = 1'b1;
     if (|abort_ready) finish_taken[abort_pick] = 1'b1;
   end
 
   always @(posedge clk) begin
-    close_buffer <= close_pick ? finish_buffer[2*BUF_W-1:BUF_W] : finish_buffer[BUF_W-1:0];
-    close_rate   <= close_pick ? finish_rate[2*RATE_W-1:RATE_W] : finish_rate[RATE_W-1:0];
+    close_buffer <= finish_buffer[close_pick*BUF_W+:BUF_W];
+    close_rate   <= finish_rate[close_pick*RATE_W+:RATE_W];
     close_fill   <= finish_fill[close_pick];
-    close_stamp  <= close_pick ? finish_stamp[2*TIME_W-1:TIME_W] : finish_stamp[TIME_W-1:0];
-    abort_buffer <= abort_pick ? finish_buffer[2*BUF_W-1:BUF_W] : finish_buffer[BUF_W-1:0];
+    close_stamp  <= finish_stamp[close_pick*TIME_W+:TIME_W];
+    abort_buffer <= finish_buffer[abort_pick*BUF_W+:BUF_W];
   end
 
   always @(posedge clk) begin

@@ -12,8 +12,6 @@ module nyk_sync_lane #(
     input  wire [  `NYK_BUF_ID_W-1:0] arm_buffer,
     input  wire [          SEQ_W-1:0] arm_seq,
     input  wire                       arm_fill,
-    input  wire                       arm_decided,
-    input  wire [    `NYK_RATE_W-1:0] arm_rate,
     input  wire                       arm_abort,
     input  wire                       decide,
     input  wire [    `NYK_RATE_W-1:0] decide_rate,
@@ -51,6 +49,8 @@ module nyk_sync_lane #(
   localparam [COL_W-1:0] LAST_COLUMN = `NYK_BASE_COLS - 1;
   localparam [COL_W-1:0] FIRST_END_COLUMN = `NYK_CORE_COLS - 1;
   localparam END_COLUMNS = `NYK_EXT_MAX + 1;
+  localparam END_W = 4;
+  localparam [COL_W-RATE_W-1:0] RATE_PAD = 0;
 
   // FRAME STATE
   reg active_reg;
@@ -69,7 +69,7 @@ module nyk_sync_lane #(
   wire in_code = (position >= HEADER_BEATS) && (code_position < CODE_BEATS);
   wire [COL_W-1:0] column = code_position[COL_SHIFT+:COL_W];
   wire [COL_SHIFT-1:0] slot = code_position[COL_SHIFT-1:0];
-  wire [COL_W-1:0] column_limit = decided_reg ? FIRST_END_COLUMN + {2'b00, rate_reg} : LAST_COLUMN;
+  wire [COL_W-1:0] column_limit = decided_reg ? FIRST_END_COLUMN + {RATE_PAD, rate_reg} : LAST_COLUMN;
   wire code_beat = active_reg && beat_valid && in_code;
   wire writing = code_beat && (column <= column_limit);
   wire column_end = writing && (slot == LAST_SLOT);
@@ -110,7 +110,7 @@ module nyk_sync_lane #(
   assign column_llr = {clear_llr, stage_reg};
 
   // COLUMN COUNT AND END STAMPS
-  wire [3:0] end_column = column[3:0] - FIRST_END_COLUMN[3:0];
+  wire [END_W-1:0] end_column = column[END_W-1:0] - FIRST_END_COLUMN[END_W-1:0];
 
   always @(posedge clk) begin
     if (column_end && (column >= FIRST_END_COLUMN)) begin
@@ -130,7 +130,7 @@ module nyk_sync_lane #(
 
   // FRAME CONTROL
   wire complete = active_reg && decided_reg &&
-      (columns_done_reg > FIRST_END_COLUMN + {2'b00, rate_reg});
+      (columns_done_reg > FIRST_END_COLUMN + {RATE_PAD, rate_reg});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -186,8 +186,7 @@ module nyk_sync_lane #(
         buffer_reg <= arm_buffer;
         start_seq_reg <= arm_seq;
         fill_reg <= arm_fill;
-        decided_reg <= arm_decided;
-        rate_reg <= arm_rate;
+        decided_reg <= 1'b0;
         columns_done_reg <= {COL_W{1'b0}};
       end
     end

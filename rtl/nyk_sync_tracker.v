@@ -5,38 +5,36 @@ module nyk_sync_tracker #(
     parameter LIFT  = `NYK_LIFT,
     parameter SEQ_W = 12
 ) (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire                   result_valid,
-    input  wire [      SEQ_W-1:0] result_seq,
-    input  wire                   lock_good,
-    input  wire                   lock_fill,
-    input  wire                   lock_cw_valid,
-    input  wire [           13:0] lock_cw,
-    input  wire                   first_valid,
-    input  wire [            3:0] first_offset,
-    input  wire [           13:0] first_cw,
-    input  wire                   after_valid,
-    input  wire [            3:0] after_offset,
-    input  wire [           13:0] after_cw,
-    output wire [            3:0] lock_offset,
-    output wire                   start_valid,
-    output wire                   start_lane,
-    output wire [      SEQ_W-1:0] start_seq,         // first realigned beat of the frame
-    output wire                   start_fill,
-    output wire                   start_decided,
-    output wire [`NYK_RATE_W-1:0] start_rate,
-    output wire                   start_abort,
-    output reg  [            1:0] decide_valid,
-    output reg  [            7:0] decide_rate,
-    output reg  [            1:0] drop_valid,
-    output wire                   rx_locked,
-    output wire [`NYK_RATE_W-1:0] rx_rate,
-    output wire [`NYK_RATE_W-1:0] peer_request,
-    output reg                    ev_cw_failed,
-    output reg                    ev_header_missed,
-    output reg                    ev_lock_lost,
-    output reg                    ev_rx_rate_change
+    input  wire                                    clk,
+    input  wire                                    rst,
+    input  wire                                    result_valid,
+    input  wire [                       SEQ_W-1:0] result_seq,
+    input  wire                                    lock_good,
+    input  wire                                    lock_fill,
+    input  wire                                    lock_cw_valid,
+    input  wire [            `NYK_CW_FIELDS_W-1:0] lock_cw,
+    input  wire                                    first_valid,
+    input  wire [               `NYK_OFFSET_W-1:0] first_offset,
+    input  wire [            `NYK_CW_FIELDS_W-1:0] first_cw,
+    input  wire                                    after_valid,
+    input  wire [               `NYK_OFFSET_W-1:0] after_offset,
+    input  wire [            `NYK_CW_FIELDS_W-1:0] after_cw,
+    output wire [               `NYK_OFFSET_W-1:0] lock_offset,
+    output wire                                    start_valid,
+    output wire                                    start_lane,
+    output wire [                       SEQ_W-1:0] start_seq,
+    output wire                                    start_fill,
+    output wire                                    start_abort,
+    output reg  [             `NYK_SYNC_LANES-1:0] decide_valid,
+    output reg  [`NYK_SYNC_LANES*`NYK_RATE_W-1:0] decide_rate,
+    output reg  [             `NYK_SYNC_LANES-1:0] drop_valid,
+    output wire                                    rx_locked,
+    output wire [                 `NYK_RATE_W-1:0] rx_rate,
+    output wire [                 `NYK_RATE_W-1:0] peer_request,
+    output reg                                     ev_cw_failed,
+    output reg                                     ev_header_missed,
+    output reg                                     ev_lock_lost,
+    output reg                                     ev_rx_rate_change
 );
 
   localparam COL_BEATS = LIFT / `NYK_LINE_W;
@@ -45,14 +43,23 @@ module nyk_sync_tracker #(
   localparam [SEQ_W-1:0] HEADER_BEATS = `NYK_HDR_BEATS;
   localparam [SEQ_W-1:0] CORE_COLS = `NYK_CORE_COLS;
   localparam RATE_W = `NYK_RATE_W;
-  localparam FIELDS_W = 14;
-  localparam [1:0] GOOD_BEFORE_LOCK = 2'd2;  // third good header locks
-  localparam [2:0] MISS_BEFORE_LOSS = 3'd4;  // fifth missed header loses lock
+  localparam FIELDS_W = `NYK_CW_FIELDS_W;
+  localparam OFFSET_W = `NYK_OFFSET_W;
+  localparam COUNT_W = `NYK_COUNTDOWN_W;
+  localparam LANES = `NYK_SYNC_LANES;
+  localparam HEARD_W = 2;  // words accepted in one cycle, at a search end and a header
+  localparam [RATE_W-1:0] RATE_MAX = `NYK_RATE_MAX;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam STATE_W = 2;
+  localparam GOOD_W = 2;
+  localparam MISS_W = 3;
+  localparam [GOOD_W-1:0] GOOD_BEFORE_LOCK = 2;  // third good header locks
+  localparam [MISS_W-1:0] MISS_BEFORE_LOSS = 4;  // fifth missed header loses lock
 
   // LOCK STATES
-  localparam [1:0] STATE_HUNT = 2'd0;
-  localparam [1:0] STATE_CHECK = 2'd1;
-  localparam [1:0] STATE_LOCKED = 2'd2;
+  localparam [STATE_W-1:0] STATE_HUNT = 2'd0;
+  localparam [STATE_W-1:0] STATE_CHECK = 2'd1;
+  localparam [STATE_W-1:0] STATE_LOCKED = 2'd2;
 
   function [SEQ_W-1:0] frame_beats;
     input [RATE_W-1:0] rate;
@@ -62,31 +69,37 @@ module nyk_sync_tracker #(
   endfunction
 
   // STATE
-  reg [1:0] lock_state_reg;
-  reg [1:0] good_count_reg;
-  reg [2:0] miss_count_reg;
-  reg [3:0] lock_offset_reg;
+  reg [STATE_W-1:0] lock_state_reg;
+  reg [GOOD_W-1:0] good_count_reg;
+  reg [MISS_W-1:0] miss_count_reg;
+  reg [OFFSET_W-1:0] lock_offset_reg;
   reg [SEQ_W-1:0] header_seq_reg;
   reg [RATE_W-1:0] current_reg;
   reg [RATE_W-1:0] next_reg;
-  reg [1:0] countdown_reg;
-  reg [1:0] heard_valid_reg;  // requests of the words accepted last cycle
+  reg [COUNT_W-1:0] countdown_reg;
+  reg [HEARD_W-1:0] heard_valid_reg;  // requests of the words accepted last cycle
   reg [RATE_W-1:0] heard_first_reg;
   reg [RATE_W-1:0] heard_second_reg;
   reg [RATE_W-1:0] rx_rate_reg;
   reg lane_reg;  // lane of the newest frame
 
-  // unconfirmed frame under the length search
+  // Every frame in LOCKED searches its length. A confirmed frame has its word
+  // accepted already and prefers N(expected), an unconfirmed one takes the
+  // first length with a good alignment word.
   reg search_reg;
+  reg search_confirmed_reg;
   reg [RATE_W-1:0] search_rate_reg;
   reg [SEQ_W-1:0] search_seq_reg;
   reg [RATE_W-1:0] search_expected_reg;
   reg search_cw_valid_reg;
   reg [FIELDS_W-1:0] search_cw_reg;
 
-  // frame that would begin at the expected end
+  // Frame that would begin at the expected end, or for a confirmed frame at
+  // the first shorter length with a good alignment word
   reg tentative_reg;
+  reg [RATE_W-1:0] tentative_rate_reg;
   reg [SEQ_W-1:0] tentative_seq_reg;
+  reg tentative_good_reg;
   reg tentative_fill_reg;
   reg tentative_cw_valid_reg;
   reg [FIELDS_W-1:0] tentative_cw_reg;
@@ -96,49 +109,50 @@ module nyk_sync_tracker #(
   // meanwhile, so a loss of lock there resumes the hunt at the right position.
   reg spare_valid_reg;
   reg [SEQ_W-1:0] spare_seq_reg;
-  reg [3:0] spare_offset_reg;
+  reg [OFFSET_W-1:0] spare_offset_reg;
   reg [FIELDS_W-1:0] spare_cw_reg;
 
   // NEXT STATE
-  reg [1:0] lock_state_next;
-  reg [1:0] good_count_next;
-  reg [2:0] miss_count_next;
-  reg [3:0] lock_offset_next;
+  reg [STATE_W-1:0] lock_state_next;
+  reg [GOOD_W-1:0] good_count_next;
+  reg [MISS_W-1:0] miss_count_next;
+  reg [OFFSET_W-1:0] lock_offset_next;
   reg [SEQ_W-1:0] header_seq_next;
   reg [RATE_W-1:0] current_next;
   reg [RATE_W-1:0] next_next;
-  reg [1:0] countdown_next;
-  reg [1:0] heard_valid_next;
+  reg [COUNT_W-1:0] countdown_next;
+  reg [HEARD_W-1:0] heard_valid_next;
   reg [RATE_W-1:0] heard_first_next;
   reg [RATE_W-1:0] heard_second_next;
   reg [RATE_W-1:0] rx_rate_next;
   reg lane_next;
   reg search_next;
+  reg search_confirmed_next;
   reg [RATE_W-1:0] search_rate_next;
   reg [SEQ_W-1:0] search_seq_next;
   reg [RATE_W-1:0] search_expected_next;
   reg search_cw_valid_next;
   reg [FIELDS_W-1:0] search_cw_next;
   reg tentative_next;
+  reg [RATE_W-1:0] tentative_rate_next;
   reg [SEQ_W-1:0] tentative_seq_next;
+  reg tentative_good_next;
   reg tentative_fill_next;
   reg tentative_cw_valid_next;
   reg [FIELDS_W-1:0] tentative_cw_next;
   reg spare_valid_next;
   reg [SEQ_W-1:0] spare_seq_next;
-  reg [3:0] spare_offset_next;
+  reg [OFFSET_W-1:0] spare_offset_next;
   reg [FIELDS_W-1:0] spare_cw_next;
 
   reg start_valid_next;
   reg start_lane_next;
   reg [SEQ_W-1:0] start_seq_next;
   reg start_fill_next;
-  reg start_decided_next;
-  reg [RATE_W-1:0] start_rate_next;
   reg start_abort_next;
-  reg [1:0] decide_valid_next;
-  reg [7:0] decide_rate_next;
-  reg [1:0] drop_valid_next;
+  reg [LANES-1:0] decide_valid_next;
+  reg [LANES*RATE_W-1:0] decide_rate_next;
+  reg [LANES-1:0] drop_valid_next;
   reg cw_failed_next;
   reg header_missed_next;
   reg lock_lost_next;
@@ -159,9 +173,14 @@ module nyk_sync_tracker #(
   reg lost;
   reg hunt_take;
   reg [SEQ_W-1:0] hunt_seq;
-  reg [3:0] hunt_offset;
+  reg [OFFSET_W-1:0] hunt_offset;
   reg [FIELDS_W-1:0] hunt_cw;
-  wire [SEQ_W-1:0] lane_shift = {{(SEQ_W - 1) {1'b0}}, lock_offset_reg != 4'd0};
+  wire [SEQ_W-1:0] lane_shift = {{(SEQ_W - 1) {1'b0}}, lock_offset_reg != {OFFSET_W{1'b0}}};
+
+  // search position against the expected length
+  wire search_here = result_valid && search_reg && (result_seq == search_seq_reg);
+  wire search_shorter = search_rate_reg < search_expected_reg;
+  wire search_at_expected = search_rate_reg == search_expected_reg;
 
   // Accepted control word. Its request goes to the repeat filter a cycle later.
   task accept_word;
@@ -183,7 +202,7 @@ module nyk_sync_tracker #(
   // Frame without an accepted word
   task advance_state;
     begin
-      if (countdown_next != 2'd0) countdown_next = countdown_next - 2'd1;
+      if (countdown_next != {COUNT_W{1'b0}}) countdown_next = countdown_next - COUNT_ONE;
       else current_next = next_next;
     end
   endtask
@@ -196,22 +215,25 @@ module nyk_sync_tracker #(
     end
   endtask
 
-  // End of the length search with the rate found
+  // End of the length search with the rate found. A confirmed frame's word
+  // was accepted at its header and stays so.
   task finish_search;
     input [RATE_W-1:0] rate;
     input lane;
+    input word_accepted;
     input word_valid;
     input [FIELDS_W-1:0] word;
     begin
       decide_valid_next[lane] = 1'b1;
-      if (lane) decide_rate_next[2*RATE_W-1:RATE_W] = rate;
-      else decide_rate_next[RATE_W-1:0] = rate;
+      decide_rate_next[lane*RATE_W+:RATE_W] = rate;
       set_rx_rate(rate);
-      if (word_valid && (word[`NYK_CW_CURRENT] == rate)) begin
-        accept_word(word);
-      end else begin
-        cw_failed_next = 1'b1;
-        advance_state;
+      if (!word_accepted) begin
+        if (word_valid && (word[`NYK_CW_CURRENT] == rate)) begin
+          accept_word(word);
+        end else begin
+          cw_failed_next = 1'b1;
+          advance_state;
+        end
       end
       search_next = 1'b0;
       tentative_next = 1'b0;
@@ -227,19 +249,22 @@ module nyk_sync_tracker #(
     current_next = current_reg;
     next_next = next_reg;
     countdown_next = countdown_reg;
-    heard_valid_next = 2'b00;
+    heard_valid_next = {HEARD_W{1'b0}};
     heard_first_next = {RATE_W{1'b0}};
     heard_second_next = {RATE_W{1'b0}};
     rx_rate_next = rx_rate_reg;
     lane_next = lane_reg;
     search_next = search_reg;
+    search_confirmed_next = search_confirmed_reg;
     search_rate_next = search_rate_reg;
     search_seq_next = search_seq_reg;
     search_expected_next = search_expected_reg;
     search_cw_valid_next = search_cw_valid_reg;
     search_cw_next = search_cw_reg;
     tentative_next = tentative_reg;
+    tentative_rate_next = tentative_rate_reg;
     tentative_seq_next = tentative_seq_reg;
+    tentative_good_next = tentative_good_reg;
     tentative_fill_next = tentative_fill_reg;
     tentative_cw_valid_next = tentative_cw_valid_reg;
     tentative_cw_next = tentative_cw_reg;
@@ -252,12 +277,10 @@ module nyk_sync_tracker #(
     start_lane_next = ~lane_reg;
     start_seq_next = result_seq + lane_shift;
     start_fill_next = lock_fill;
-    start_decided_next = 1'b0;
-    start_rate_next = {RATE_W{1'b0}};
     start_abort_next = 1'b0;
-    decide_valid_next = 2'b00;
-    decide_rate_next = 8'd0;
-    drop_valid_next = 2'b00;
+    decide_valid_next = {LANES{1'b0}};
+    decide_rate_next = {(LANES * RATE_W) {1'b0}};
+    drop_valid_next = {LANES{1'b0}};
     cw_failed_next = 1'b0;
     header_missed_next = 1'b0;
     lock_lost_next = 1'b0;
@@ -281,73 +304,81 @@ module nyk_sync_tracker #(
     hunt_cw = first_cw;
 
     // RESULT DISPATCH
-    if (result_valid) begin
-      if (lock_state_reg == STATE_HUNT) begin
-        hunt_take = first_valid;
-      end else if (search_reg) begin
-        if (tentative_reg && !spare_valid_reg && first_valid) begin
-          spare_valid_next = 1'b1;
-          spare_seq_next = result_seq;
-          spare_offset_next = first_offset;
-          spare_cw_next = first_cw;
-        end
-        if (result_seq == search_seq_reg) begin
-          if (lock_good) begin
-            // A good word ends the frame here, and the tentative copy loses
-            finish_search(search_rate_reg, lane_reg, search_cw_valid_reg, search_cw_reg);
-            if (tentative_reg) drop_valid_next[~lane_reg] = 1'b1;
-            header_take = 1'b1;
-          end else if (search_rate_reg == `NYK_RATE_MAX) begin
-            // No word after any length, the frame keeps its expected rate
-            finish_search(search_expected_reg, lane_reg, search_cw_valid_reg, search_cw_reg);
-            header_take = 1'b1;
-            if (tentative_reg) begin
-              header_existing = 1'b1;
-              header_seq = tentative_seq_reg;
-              header_fill = tentative_fill_reg;
-              header_cw_valid = tentative_cw_valid_reg;
-              header_cw = tentative_cw_reg;
-            end
-          end else begin
-            if (search_rate_reg == search_expected_reg) begin
-              start_valid_next = 1'b1;
-              tentative_next = 1'b1;
-              tentative_seq_next = result_seq;
-              tentative_fill_next = lock_fill;
-              tentative_cw_valid_next = lock_cw_valid;
-              tentative_cw_next = lock_cw;
-              spare_valid_next = after_valid;
-              spare_seq_next = result_seq;
-              spare_offset_next = after_offset;
-              spare_cw_next = after_cw;
-            end
-            search_rate_next = search_rate_reg + 1'b1;
-            search_seq_next  = search_seq_reg + COL_STEP;
-          end
-        end
-      end else if (result_seq == header_seq_reg) begin
+    if (result_valid && (lock_state_reg == STATE_HUNT)) begin
+      hunt_take = first_valid;
+    end else if (result_valid && search_reg) begin
+      if (tentative_reg && !spare_valid_reg && first_valid) begin
+        spare_valid_next = 1'b1;
+        spare_seq_next = result_seq;
+        spare_offset_next = first_offset;
+        spare_cw_next = first_cw;
+      end
+    end else if (result_valid && (result_seq == header_seq_reg)) begin
+      header_take = 1'b1;
+    end
+
+    // LENGTH SEARCH
+    if (search_here) begin
+      if (lock_good && !(search_confirmed_reg && search_shorter)) begin
+        // A good word ends the frame here, and the tentative copy loses
+        finish_search(search_rate_reg, lane_reg, search_confirmed_reg, search_cw_valid_reg,
+                      search_cw_reg);
+        if (tentative_reg) drop_valid_next[~lane_reg] = 1'b1;
         header_take = 1'b1;
+      end else if ((search_confirmed_reg && search_at_expected && tentative_reg) ||
+                   (search_rate_reg == RATE_MAX)) begin
+        // The tentative frame follows, or without one the expected length stands
+        finish_search(tentative_reg ? tentative_rate_reg : search_expected_reg, lane_reg,
+                      search_confirmed_reg, search_cw_valid_reg, search_cw_reg);
+        header_take = 1'b1;
+        if (tentative_reg) begin
+          header_existing = 1'b1;
+          header_seq = tentative_seq_reg;
+          header_good = tentative_good_reg;
+          header_fill = tentative_fill_reg;
+          header_cw_valid = tentative_cw_valid_reg;
+          header_cw = tentative_cw_reg;
+        end
+      end else begin
+        // Copy from the first shorter good word of a confirmed frame, or from
+        // the expected end when nothing has been found by then
+        if (lock_good ? !tentative_reg : search_at_expected) begin
+          start_valid_next = 1'b1;
+          tentative_next = 1'b1;
+          tentative_rate_next = search_rate_reg;
+          tentative_seq_next = result_seq;
+          tentative_good_next = lock_good;
+          tentative_fill_next = lock_fill;
+          tentative_cw_valid_next = lock_cw_valid;
+          tentative_cw_next = lock_cw;
+          spare_valid_next = after_valid;
+          spare_seq_next = result_seq;
+          spare_offset_next = after_offset;
+          spare_cw_next = after_cw;
+        end
+        search_rate_next = search_rate_reg + 1'b1;
+        search_seq_next  = search_seq_reg + COL_STEP;
       end
     end
 
     // HEADER AT AN EXPECTED POSITION
     if (header_take) begin
-      expected  = (countdown_next == 2'd0) ? next_next : current_next;
+      expected  = (countdown_next == {COUNT_W{1'b0}}) ? next_next : current_next;
       confirmed = header_cw_valid && (header_cw[`NYK_CW_CURRENT] == expected);
 
       if (lock_state_reg == STATE_CHECK) begin
         if (!header_good) begin
           lock_state_next = STATE_HUNT;
-          good_count_next = 2'd0;
+          good_count_next = {GOOD_W{1'b0}};
           hunt_take = after_valid;
           hunt_offset = after_offset;
           hunt_cw = after_cw;
         end else if (good_count_reg == GOOD_BEFORE_LOCK) begin
           lock_state_next = STATE_LOCKED;
-          miss_count_next = 3'd0;
+          miss_count_next = {MISS_W{1'b0}};
           keep = 1'b1;
         end else begin
-          good_count_next = good_count_reg + 2'd1;
+          good_count_next = good_count_reg + 1'b1;
           // Failed words are counted only once locked
           if (confirmed) begin
             accept_word(header_cw);
@@ -358,9 +389,9 @@ module nyk_sync_tracker #(
         end
       end else begin
         if (header_good) begin
-          miss_count_next = 3'd0;
+          miss_count_next = {MISS_W{1'b0}};
         end else begin
-          miss_count_next = miss_count_reg + 3'd1;
+          miss_count_next = miss_count_reg + 1'b1;
           header_missed_next = 1'b1;
         end
         if (!header_good && (miss_count_reg == MISS_BEFORE_LOSS)) lost = 1'b1;
@@ -369,36 +400,26 @@ module nyk_sync_tracker #(
 
       if (keep) begin
         lane_next = header_lane;
-        if (header_existing) begin
-          decide_valid_next[header_lane] = confirmed;
-          if (header_lane) decide_rate_next[2*RATE_W-1:RATE_W] = expected;
-          else decide_rate_next[RATE_W-1:0] = expected;
-        end else begin
+        if (!header_existing) begin
           start_valid_next = 1'b1;
           start_seq_next = header_seq + lane_shift;
           start_fill_next = header_fill;
-          start_decided_next = confirmed;
-          start_rate_next = expected;
         end
-        if (confirmed) begin
-          accept_word(header_cw);
-          set_rx_rate(expected);
-          header_seq_next = header_seq + frame_beats(expected);
-        end else begin
-          search_next = 1'b1;
-          search_rate_next = {RATE_W{1'b0}};
-          search_seq_next = header_seq + frame_beats({RATE_W{1'b0}});
-          search_expected_next = expected;
-          search_cw_valid_next = header_cw_valid;
-          search_cw_next = header_cw;
-        end
+        if (confirmed) accept_word(header_cw);
+        search_next = 1'b1;
+        search_confirmed_next = confirmed;
+        search_rate_next = {RATE_W{1'b0}};
+        search_seq_next = header_seq + frame_beats({RATE_W{1'b0}});
+        search_expected_next = expected;
+        search_cw_valid_next = header_cw_valid;
+        search_cw_next = header_cw;
       end
 
       if (lost) begin
         lock_lost_next = 1'b1;
         lock_state_next = STATE_HUNT;
-        good_count_next = 2'd0;
-        miss_count_next = 3'd0;
+        good_count_next = {GOOD_W{1'b0}};
+        miss_count_next = {MISS_W{1'b0}};
         search_next = 1'b0;
         tentative_next = 1'b0;
         if (header_existing) begin
@@ -421,8 +442,8 @@ module nyk_sync_tracker #(
     // HUNT CANDIDATE
     if (hunt_take) begin
       lock_state_next  = STATE_CHECK;
-      good_count_next  = 2'd1;
-      miss_count_next  = 3'd0;
+      good_count_next  = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+      miss_count_next  = {MISS_W{1'b0}};
       lock_offset_next = hunt_offset;
       accept_word(hunt_cw);
       header_seq_next = hunt_seq + frame_beats(hunt_cw[`NYK_CW_CURRENT]);
@@ -436,36 +457,39 @@ module nyk_sync_tracker #(
   always @(posedge clk) begin
     if (rst) begin
       lock_state_reg <= STATE_HUNT;
-      good_count_reg <= 2'd0;
-      miss_count_reg <= 3'd0;
-      lock_offset_reg <= 4'd0;
+      good_count_reg <= {GOOD_W{1'b0}};
+      miss_count_reg <= {MISS_W{1'b0}};
+      lock_offset_reg <= {OFFSET_W{1'b0}};
       header_seq_reg <= {SEQ_W{1'b0}};
       current_reg <= `NYK_RATE_RESET;
       next_reg <= `NYK_RATE_RESET;
-      countdown_reg <= 2'd0;
-      heard_valid_reg <= 2'b00;
+      countdown_reg <= {COUNT_W{1'b0}};
+      heard_valid_reg <= {HEARD_W{1'b0}};
       heard_first_reg <= {RATE_W{1'b0}};
       heard_second_reg <= {RATE_W{1'b0}};
       rx_rate_reg <= `NYK_RATE_RESET;
       lane_reg <= 1'b0;
       search_reg <= 1'b0;
+      search_confirmed_reg <= 1'b0;
       search_rate_reg <= {RATE_W{1'b0}};
       search_seq_reg <= {SEQ_W{1'b0}};
       search_expected_reg <= {RATE_W{1'b0}};
       search_cw_valid_reg <= 1'b0;
       search_cw_reg <= {FIELDS_W{1'b0}};
       tentative_reg <= 1'b0;
+      tentative_rate_reg <= {RATE_W{1'b0}};
       tentative_seq_reg <= {SEQ_W{1'b0}};
+      tentative_good_reg <= 1'b0;
       tentative_fill_reg <= 1'b0;
       tentative_cw_valid_reg <= 1'b0;
       tentative_cw_reg <= {FIELDS_W{1'b0}};
       spare_valid_reg <= 1'b0;
       spare_seq_reg <= {SEQ_W{1'b0}};
-      spare_offset_reg <= 4'd0;
+      spare_offset_reg <= {OFFSET_W{1'b0}};
       spare_cw_reg <= {FIELDS_W{1'b0}};
-      decide_valid <= 2'b00;
-      decide_rate <= 8'd0;
-      drop_valid <= 2'b00;
+      decide_valid <= {LANES{1'b0}};
+      decide_rate <= {(LANES * RATE_W) {1'b0}};
+      drop_valid <= {LANES{1'b0}};
       ev_cw_failed <= 1'b0;
       ev_header_missed <= 1'b0;
       ev_lock_lost <= 1'b0;
@@ -485,13 +509,16 @@ module nyk_sync_tracker #(
       rx_rate_reg <= rx_rate_next;
       lane_reg <= lane_next;
       search_reg <= search_next;
+      search_confirmed_reg <= search_confirmed_next;
       search_rate_reg <= search_rate_next;
       search_seq_reg <= search_seq_next;
       search_expected_reg <= search_expected_next;
       search_cw_valid_reg <= search_cw_valid_next;
       search_cw_reg <= search_cw_next;
       tentative_reg <= tentative_next;
+      tentative_rate_reg <= tentative_rate_next;
       tentative_seq_reg <= tentative_seq_next;
+      tentative_good_reg <= tentative_good_next;
       tentative_fill_reg <= tentative_fill_next;
       tentative_cw_valid_reg <= tentative_cw_valid_next;
       tentative_cw_reg <= tentative_cw_next;
@@ -510,94 +537,37 @@ module nyk_sync_tracker #(
   end
 
   // PEER REQUEST
-  reg [RATE_W-1:0] request_value_reg;
-  reg [1:0] request_repeats_reg;
-  reg [RATE_W-1:0] peer_request_reg;
-  reg [RATE_W-1:0] request_value_next;
-  reg [1:0] request_repeats_next;
-  reg [RATE_W-1:0] peer_request_next;
-
-  task hear_request;
-    input [RATE_W-1:0] request;
-    begin
-      if (request == request_value_next) begin
-        if (request_repeats_next != `NYK_REQUEST_REPEATS)
-          request_repeats_next = request_repeats_next + 2'd1;
-      end else begin
-        request_value_next   = request;
-        request_repeats_next = 2'd1;
-      end
-      if (request_repeats_next == `NYK_REQUEST_REPEATS) peer_request_next = request_value_next;
-    end
-  endtask
-
-  always @(*) begin
-    request_value_next = request_value_reg;
-    request_repeats_next = request_repeats_reg;
-    peer_request_next = peer_request_reg;
-    if (heard_valid_reg[0]) hear_request(heard_first_reg);
-    if (heard_valid_reg[1]) hear_request(heard_second_reg);
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      request_value_reg <= `NYK_RATE_RESET;
-      request_repeats_reg <= 2'd0;
-      peer_request_reg <= `NYK_RATE_RESET;
-    end else begin
-      request_value_reg <= request_value_next;
-      request_repeats_reg <= request_repeats_next;
-      peer_request_reg <= peer_request_next;
-    end
-  end
+  nyk_sync_request u_request (
+      .clk           (clk),
+      .rst           (rst),
+      .first_valid   (heard_valid_reg[0]),
+      .first_request (heard_first_reg),
+      .second_valid  (heard_valid_reg[1]),
+      .second_request(heard_second_reg),
+      .peer_request  (peer_request)
+  );
 
   // FRAME START COMMAND
-  // A frame that begins where a tentative copy loses waits until the abort of
-  // that copy has reached the buffer unit, so the freed buffer can take it.
-  localparam LATE_STAGES = 4;
-  localparam START_W = 1 + SEQ_W + 1 + 1 + RATE_W + 1;
-  wire [START_W-1:0] start_word_next = {
-    start_lane_next,
-    start_seq_next,
-    start_fill_next,
-    start_decided_next,
-    start_rate_next,
-    start_abort_next
-  };
-  wire start_late_next = start_valid_next && (|drop_valid_next);
-  reg start_now_reg;
-  reg [START_W-1:0] start_word_reg;
-  reg [LATE_STAGES-1:0] late_valid_reg;
-  reg [START_W-1:0] late_word_reg[0:LATE_STAGES-1];
-  integer stage;
-
-  always @(posedge clk) begin
-    start_word_reg   <= start_word_next;
-    late_word_reg[0] <= start_word_next;
-    for (stage = 1; stage < LATE_STAGES; stage = stage + 1) begin
-      late_word_reg[stage] <= late_word_reg[stage-1];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      start_now_reg  <= 1'b0;
-      late_valid_reg <= {LATE_STAGES{1'b0}};
-    end else begin
-      start_now_reg  <= start_valid_next && !start_late_next;
-      late_valid_reg <= {late_valid_reg[LATE_STAGES-2:0], start_late_next};
-    end
-  end
-
-  wire late_out = late_valid_reg[LATE_STAGES-1];
-
-  assign start_valid = start_now_reg || late_out;
-  assign {start_lane, start_seq, start_fill, start_decided, start_rate, start_abort} =
-      late_out ? late_word_reg[LATE_STAGES-1] : start_word_reg;
+  nyk_sync_start #(
+      .SEQ_W(SEQ_W)
+  ) u_start (
+      .clk          (clk),
+      .rst          (rst),
+      .command_valid(start_valid_next),
+      .command_late (|drop_valid_next),
+      .command_lane (start_lane_next),
+      .command_seq  (start_seq_next),
+      .command_fill (start_fill_next),
+      .command_abort(start_abort_next),
+      .start_valid  (start_valid),
+      .start_lane   (start_lane),
+      .start_seq    (start_seq),
+      .start_fill   (start_fill),
+      .start_abort  (start_abort)
+  );
 
   assign lock_offset = lock_offset_reg;
   assign rx_locked = lock_state_reg == STATE_LOCKED;
   assign rx_rate = rx_rate_reg;
-  assign peer_request = peer_request_reg;
 
 endmodule

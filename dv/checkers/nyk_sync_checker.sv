@@ -23,9 +23,12 @@ module nyk_sync_checker (
     input logic [ 3:0] rate_next,
     input logic [ 1:0] countdown,
     input logic        search,
+    input logic        search_confirmed,
     input logic        tentative,
+    input logic [ 3:0] tentative_rate,
     input logic [ 3:0] search_rate,
     input logic [ 3:0] search_expected,
+    input logic [ 1:0] decide_valid,
     input logic        start_abort,
     input logic [ 1:0] lane_column,
     input logic        pending_valid,
@@ -61,6 +64,17 @@ module nyk_sync_checker (
     end
   end
 
+  // LOSING COPIES
+  // A dropped lane's buffer must be aborted at least one cycle before the
+  // next fill_start, so that the freed buffer can take that frame.
+  logic abort_due;
+
+  always_ff @(posedge clk) begin
+    if (rst) abort_due <= 1'b0;
+    else if ((lane_drop & lane_active) != 2'b00) abort_due <= 1'b1;
+    else if (abort_valid) abort_due <= 1'b0;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
@@ -78,6 +92,8 @@ module nyk_sync_checker (
   assert property (close_valid && abort_valid |-> close_buffer != abort_buffer);
   a_write_before_close :
   assert property (col_valid && close_valid |-> col_buffer != close_buffer);
+  a_abort_before_start :
+  assert property (fill_start |-> !abort_due && (lane_drop & lane_active) == 2'b00);
   a_write_before_abort :
   assert property (col_valid && abort_valid |-> col_buffer != abort_buffer);
 
@@ -154,8 +170,17 @@ module nyk_sync_checker (
   assert property (search |-> lock_state == STATE_LOCKED);
   a_search_range :
   assert property (search |-> search_rate <= RATE_MAX && search_expected <= RATE_MAX);
+  // The copy starts at the expected end, or for a confirmed frame at a shorter
+  // length, and is settled by the time the search passes the expected end
   a_tentative_search :
-  assert property (tentative |-> search && search_rate > search_expected);
+  assert property (tentative |-> search && tentative_rate < search_rate &&
+                   (tentative_rate == search_expected ||
+                    search_confirmed && tentative_rate < search_expected));
+  a_confirmed_expected_first :
+  assert property (tentative && search_confirmed && tentative_rate < search_expected |->
+                   search_rate <= search_expected);
+  a_decide_searched :
+  assert property (decide_valid != 2'b00 |-> $past(search) && $onehot(decide_valid));
 
 endmodule
 
@@ -183,9 +208,12 @@ bind nyk_sync nyk_sync_checker u_nyk_sync_checker (
     .rate_next(u_tracker.next_reg),
     .countdown(u_tracker.countdown_reg),
     .search(u_tracker.search_reg),
+    .search_confirmed(u_tracker.search_confirmed_reg),
     .tentative(u_tracker.tentative_reg),
+    .tentative_rate(u_tracker.tentative_rate_reg),
     .search_rate(u_tracker.search_rate_reg),
     .search_expected(u_tracker.search_expected_reg),
+    .decide_valid(decide_valid),
     .start_abort(u_tracker.start_abort),
     .lane_column(lane_column),
     .pending_valid(pending_valid_reg),

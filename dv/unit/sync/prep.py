@@ -81,6 +81,11 @@ class Line:
     def llr(self, frame):
         return self.pieces[self.frame_pieces[frame]][1]
 
+    def header_after(self):
+        """A copy of the last frame's header, so that the line goes on past that frame."""
+        last = self.pieces[self.frame_pieces[-1]]
+        self.pieces.append(["header", last[1][:HEADER_BITS].copy(), last[2]])
+
     # ERROR INJECTION
     def flip(self, frame, positions):
         llr = self.llr(frame)
@@ -282,6 +287,7 @@ def build_case(name, lift, rng):
                 line.fail_control(frames[step])
             if lose_new == "header":
                 line.align_distance(frames[step], 20)
+        line.header_after()
         line.noise(16 * 40)
         line.sent_from = 2
 
@@ -297,6 +303,7 @@ def build_case(name, lift, rng):
             words[k] = header.control_word(current, current, 0, requests[k])
         frames = line.frames(rates, [k == 12 for k in range(len(rates))], words=words)
         line.fail_control(frames[32])
+        line.header_after()
         line.noise(16 * 40)
         line.sent_from = 2
         line.peer_sequence = [8, 4, 7, 4, 6, 4]
@@ -313,6 +320,7 @@ def build_case(name, lift, rng):
             line.fail_control(frames[k])
         for k in (25, 29):
             line.align_distance(frames[k], 20)
+        line.header_after()
         line.noise(16 * 40)
         line.sent_from = 2
         line.check_second = True

@@ -1,0 +1,59 @@
+// Frame start command of the receiver, held back behind the abort of a losing copy.
+`include "nyk_defs.vh"
+
+module nyk_sync_start #(
+    parameter SEQ_W = 12
+) (
+    input  wire             clk,
+    input  wire             rst,
+    input  wire             command_valid,
+    input  wire             command_late,    // a copy is dropped in the same cycle
+    input  wire             command_lane,
+    input  wire [SEQ_W-1:0] command_seq,
+    input  wire             command_fill,
+    input  wire             command_abort,
+    output wire             start_valid,
+    output wire             start_lane,
+    output wire [SEQ_W-1:0] start_seq,        // first realigned beat of the frame
+    output wire             start_fill,
+    output wire             start_abort
+);
+
+  // A frame that begins where a tentative copy loses waits until the abort of
+  // that copy has reached the buffer unit, so the freed buffer can take it.
+  localparam LATE_STAGES = 4;
+  localparam START_W = 1 + SEQ_W + 1 + 1;
+
+  wire [START_W-1:0] command_word = {command_lane, command_seq, command_fill, command_abort};
+  wire command_now = command_valid && !command_late;
+  reg start_now_reg;
+  reg [START_W-1:0] start_word_reg;
+  reg [LATE_STAGES-1:0] late_valid_reg;
+  reg [START_W-1:0] late_word_reg[0:LATE_STAGES-1];
+  integer stage;
+
+  always @(posedge clk) begin
+    start_word_reg   <= command_word;
+    late_word_reg[0] <= command_word;
+    for (stage = 1; stage < LATE_STAGES; stage = stage + 1) begin
+      late_word_reg[stage] <= late_word_reg[stage-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      start_now_reg  <= 1'b0;
+      late_valid_reg <= {LATE_STAGES{1'b0}};
+    end else begin
+      start_now_reg  <= command_now;
+      late_valid_reg <= {late_valid_reg[LATE_STAGES-2:0], command_valid && command_late};
+    end
+  end
+
+  wire late_out = late_valid_reg[LATE_STAGES-1];
+
+  assign start_valid = start_now_reg || late_out;
+  assign {start_lane, start_seq, start_fill, start_abort} =
+      late_out ? late_word_reg[LATE_STAGES-1] : start_word_reg;
+
+endmodule
