@@ -45,6 +45,7 @@ class Line:
         self.sent_from = None       # first frame to be delivered, for the sent-frame check
         self.peer_sequence = None   # peer requests the case is built to produce
         self.check_second = False   # compare the second-buffer copies with the stream
+        self.forged = []            # frames whose forged word must confirm them
 
     def clean(self, bits):
         magnitude = self.rng.integers(1, 16, bits.size)
@@ -87,6 +88,12 @@ class Line:
         self.pieces.append(["header", last[1][:HEADER_BITS].copy(), last[2]])
 
     # ERROR INJECTION
+    def plant_align(self, frame, rate):
+        """A good alignment word inside a frame where a frame of this rate would end."""
+        at = 16 * receiver.frame_beats(rate, self.lift)
+        align = np.array([(header.ALIGN_WORD >> j) & 1 for j in range(ALIGN_BITS)], dtype=np.uint8)
+        self.llr(frame)[at:at + ALIGN_BITS] = self.clean(align)
+
     def flip(self, frame, positions):
         llr = self.llr(frame)
         llr[positions] = -np.maximum(llr[positions], -15)
@@ -325,6 +332,29 @@ def build_case(name, lift, rng):
         line.sent_from = 2
         line.check_second = True
 
+    elif name in ("forged_shorter", "forged_longer"):
+        # Every announcement of a step lost and the first frame at the new rate
+        # carrying a valid word with the old rate as CURRENT
+        line.noise(170)
+        old, new = (8, 0) if name == "forged_shorter" else (0, 8)
+        step = 9
+        rates = [old] * step + [new] * 7
+        words = rate_plan(rates)
+        words[step] = header.control_word(old, old, 0, 8)
+        frames = line.frames(rates, [k == step + 2 for k in range(len(rates))], words=words)
+        for k in range(step - 4, step):
+            line.fail_control(frames[k])
+        if name == "forged_shorter":
+            # Confirmed frames with a good word at a shorter length keep their own.
+            # At Z = 32 the nearer copy is dropped before its first column.
+            line.plant_align(frames[3], old - 2)
+            line.plant_align(frames[4], old - 4)
+        line.header_after()
+        line.noise(16 * 40)
+        line.sent_from = 2
+        line.forged = [step]
+        line.check_second = True
+
     else:
         raise SystemExit(f"unknown case {name}")
 
@@ -350,6 +380,12 @@ def sent_frames(line, trace, lift):
             frame += 1
         position += llr.size
     return sent
+
+
+def frame_start(line, frame):
+    """Stream bit of the first header bit of a transmitted frame."""
+    piece = line.frame_pieces[frame]
+    return sum(line.pieces[k][1].size for k in range(piece))
 
 
 def trace_cycle(trace, bit):
@@ -429,6 +465,12 @@ def main():
             expected["open"].append({"start_cycle": frame.start_cycle})
     if line.sent_from is not None:
         expected["sent"] = sent_frames(line, trace, args.lift)
+    for frame in line.forged:
+        start = frame_start(line, frame)
+        closed = [f for f in result.closed() if f.start == start]
+        if len(closed) != 1 or not closed[0].confirmed or \
+                closed[0].rate != line.pieces[line.frame_pieces[frame]][2]:
+            raise SystemExit(f"FAIL: the model does not confirm frame {frame} at its sent rate")
     if line.peer_sequence is not None:
         expected["peer_sequence"] = line.peer_sequence
     expected["check_second"] = line.check_second
