@@ -33,8 +33,10 @@ A control word reaches the receiver in one of three ways:
 The receiver follows the specification's rate tracking: the expected rate
 from the last accepted or predicted word, a confirmed frame when the word is
 valid and its CURRENT is the expected rate, the nine-length rule for an
-unconfirmed frame, prediction when no word is accepted, and the three-word
-filter on REQUEST.
+unconfirmed frame and for a confirmed frame whose next alignment word is not
+at N(CURRENT), prediction when no word is accepted, and the three-word filter
+on REQUEST. The rate handed to the decoder is the length found, and a
+confirmed frame's word stays accepted whatever length is found.
 
 Message check
 ~~~~~~~~~~~~~
@@ -87,9 +89,10 @@ Abstractions
 
 The receiver updates its rate state once a frame, hundreds of cycles before
 the next frame's length is needed, so no pipeline of ``nyk_sync`` is
-modelled. The model explores 5.7 million states in about 150 s. With three rates the
-verifier had covered 23 million states without a violation when we stopped it
-after ten minutes, so the committed model keeps two.
+modelled. The model explores 6.6 million states in about 140 s on two
+threads. With three rates the verifier had covered 23 million states without a
+violation when we stopped it after ten minutes, so the committed model keeps
+two.
 
 Findings
 ~~~~~~~~
@@ -101,11 +104,17 @@ all four announcements are lost, and the first e = 0 frame's word is
 falsely accepted with CURRENT = 8. The receiver still expects 8, so the frame
 is confirmed and takes N(8) beats, and it is delivered with the wrong length.
 We therefore check a confirmed frame's end too. When no good alignment word
-follows at N(CURRENT), the frame is treated as unconfirmed and ends by the
-nine-length rule. The hunter already compares every position, so this costs
-a tentative buffer only on frames whose next header is missed. With this
-rule (``CHECK_ALIGN`` in the model) both frame properties hold. Without it
-the verifier finds the trace above in under a second.
+follows at N(CURRENT), the frame ends by the nine-length rule, and its word
+stays accepted. The receiver then expects the old rate once more, and the
+next genuine word is unconfirmed and accepted at the length found, which
+puts the rate state back in step. The hunter already compares every
+position, so a second buffer is needed only when the next header is missed
+or lies at a shorter length. With this rule (``CHECK_ALIGN`` in the model)
+both frame properties hold. Because alignment words are found only where
+frames end, they then follow from the rule itself, and what the run adds is
+that the accepted forged word never breaks the message check or the settling
+bound. Without the rule the verifier finds the trace above in under a
+second.
 
 **The request filter counts accepted words only.** A failed control word
 neither counts toward the three consecutive words nor breaks the run. A
@@ -143,8 +152,8 @@ lost by the jumps.
      - 1040, 1296
      - 130, 162
    * - Close after the stamp, end found
-     - up to 16
-     - 2
+     - 18
+     - 3
    * - Latest ``decode_done``
      - R - 171
      - R - 22
@@ -172,7 +181,7 @@ start the sync picks one of four ways in which the frame's end is found:
      - Behaviour
    * - found
      - The alignment word is at the expected end (or earlier). The frame
-       closes 2 units after its stamp.
+       closes 3 units after its stamp.
    * - later
      - Expected 6/7, found 2/3. A tentative buffer is taken at N(0), the
        decision comes one unit after N(8), the tentative buffer is freed and
@@ -203,10 +212,18 @@ Properties
 * from every state all four buffers can return to FREE (no leak), and no
   deadlock.
 
-The model explores 1.0 million states in about 75 s. We also ran it with
+A confirmed frame whose next header lies at a shorter length takes its
+second buffer at that header, which is where the next frame begins, and
+closes when N(CURRENT) has been tested. For the buffers this is the fallback
+case of the shorter length. The found case waits for the alignment word
+after the frame, so its close moved from 2 to 3 units.
+
+The model explores 1.0 million states in about 110 s. We also ran it with
 three buffers, with two slots, with L(8) raised by 80 cycles and with a
 release start that leaves no time after the check, and each of these fails
-as it should.
+as it should. After the close moved to 3 units we repeated the three-buffer,
+two-slot and ``ABORT_FIRST`` runs, which still fail, and did not repeat the
+other two.
 
 Findings
 ~~~~~~~~

@@ -3,7 +3,7 @@ const
   FALSE_MAX : 1;        -- falsely accepted control words in one run
   SKEW_MAX : 2;         -- frames one direction may run ahead of the other
   SETTLE_MAX : 12;      -- frames of clean link within which a request is in use
-  CHECK_ALIGN : true;   -- a confirmed frame's length is also checked by the next alignment word
+  CHECK_ALIGN : true;   -- a confirmed frame's length is settled by the next alignment word
 
 type
   rate_t : 0..RATE_MAX;
@@ -163,13 +163,15 @@ begin
     endif;
   endif;
 
-  -- Length decision
+  -- Length decision. A confirmed frame keeps its word even when the next
+  -- alignment word moves its end, and the decoder gets the length found.
   confirmed := status != WORD_LOST & heard.current = expected;
-  if CHECK_ALIGN & confirmed & heard.current != frame_rate then
-    confirmed := false;
-  endif;
   if confirmed then
-    length_rate := heard.current;
+    if CHECK_ALIGN then
+      length_rate := frame_rate;
+    else
+      length_rate := heard.current;
+    endif;
     accepted := true;
   else
     length_rate := frame_rate;
@@ -179,11 +181,10 @@ begin
   if accepted then
     receiver[d].state := heard;
     take_request(d, heard_request);
-    used_rate := heard.current;
   else
     receiver[d].state := predicted;
-    used_rate := length_rate;
   endif;
+  used_rate := length_rate;
 
   assert length_rate = frame_rate "frame delivered with a wrong length";
   assert used_rate = frame_rate "peers disagree on the rate of a delivered frame";
