@@ -31,7 +31,7 @@ Units
    * - ``nyk_sync``
      - Hunt at 16 lane offsets, lock state, lane realignment, descrambling,
        control-word combining and CRC, rate tracking, length decision of
-       unconfirmed frames, column assembly, stamps
+       every locked frame, column assembly, stamps
    * - ``nyk_buf``
      - Four frame buffers (two 1R1W banks of posteriors and two of channel
        hard decisions each), ownership, timebase, release timers, decode slot
@@ -293,12 +293,18 @@ Widths use Z = ``LIFT``. A pulse is high for one cycle.
      - 2
      -
 
-At Z = 256 ``close_valid`` comes at most 160 cycles after the stamp, because
-an unconfirmed frame decides its length up to 128 beats late. At a smaller Z
-the decision waits for the next frame's beats, so an unconfirmed frame can
-close more than 500 cycles after its stamp and loses that decode time. The
-losing copy of an undecided frame is aborted at least one cycle before the
-next ``fill_start``, so four buffers suffice.
+A frame is closed only once the alignment word after it has been tested. At
+Z = 256 ``close_valid`` comes 18 cycles after the stamp when that word is at
+the expected end, and at most 160 cycles after it otherwise, because the
+length is then decided up to 128 beats late. At a smaller Z every decision
+waits for the next frame's beats, so a frame closes several hundred cycles
+after its stamp and loses that decode time.
+
+While a length is undecided, a second buffer holds the frame that would begin
+at the expected end. A confirmed frame takes it instead at the first shorter
+length with a good alignment word, because that header has passed by the
+time N(CURRENT) is tested. The losing copy is aborted at least one cycle
+before the next ``fill_start``, so four buffers suffice.
 
 ``nyk_buf`` and ``nyk_dec``: frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
