@@ -54,7 +54,7 @@ module nyk_sync #(
   // The data waits for the hunter (four stages after its history), the tracker
   // command register and the late start of a frame behind an aborted copy, so
   // a frame's lane is set up before its first code beat arrives.
-  localparam DATA_DELAY = 10;
+  localparam DATA_DELAY = 11;
 
   // INPUT STAGE
   reg in_valid_reg;

@@ -21,7 +21,8 @@ module nyk_sync_start #(
 
   // A frame that begins where a tentative copy loses waits until the abort of
   // that copy has reached the buffer unit, so the freed buffer can take it.
-  localparam LATE_STAGES = 4;
+  // The fifth stage covers an abort held a cycle behind a pending column.
+  localparam LATE_STAGES = 5;
   localparam START_W = 1 + SEQ_W + 1 + 1;
 
   wire [START_W-1:0] command_word = {command_lane, command_seq, command_fill, command_abort};
