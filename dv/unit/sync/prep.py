@@ -334,8 +334,9 @@ def build_case(name, lift, rng):
 
     elif name in ("forged_shorter", "forged_longer"):
         # Every announcement of a step lost and the first frame at the new rate
-        # carrying a valid word with the old rate as CURRENT
-        line.noise(170)
+        # carrying a valid word with the old rate as CURRENT. The longer step
+        # runs at lane offset 0, which leaves the late start least time.
+        line.noise(170 if name == "forged_shorter" else 160)
         old, new = (8, 0) if name == "forged_shorter" else (0, 8)
         step = 9
         rates = [old] * step + [new] * 7
@@ -353,6 +354,20 @@ def build_case(name, lift, rng):
         line.noise(16 * 40)
         line.sent_from = 2
         line.forged = [step]
+        line.check_second = True
+
+    elif name == "late_copy":
+        # A step from 2 to 6 with every announcement and the words of the first
+        # two new frames lost. At Z = 32 each losing copy is aborted while both
+        # lanes end columns in the same beat, once in each lane.
+        line.noise(96)
+        rates = [2] * 8 + [6] * 6
+        frames = line.frames(rates)
+        for k in range(4, 10):
+            line.fail_control(frames[k])
+        line.header_after()
+        line.noise(16 * 40)
+        line.sent_from = 2
         line.check_second = True
 
     else:
