@@ -294,7 +294,7 @@ Widths use Z = ``LIFT``. A pulse is high for one cycle.
      -
 
 A frame is closed only once the alignment word after it has been tested. At
-Z = 256 ``close_valid`` comes 18 cycles after the stamp when that word is at
+Z = 256 ``close_valid`` comes 18 or 19 cycles after the stamp when that word is at
 the expected end, and at most 160 cycles after it otherwise, because the
 length is then decided up to 128 beats late. At a smaller Z every decision
 waits for the next frame's beats, so a frame closes several hundred cycles
@@ -304,7 +304,9 @@ While a length is undecided, a second buffer holds the frame that would begin
 at the expected end. A confirmed frame takes it instead at the first shorter
 length with a good alignment word, because that header has passed by the
 time N(CURRENT) is tested. The losing copy is aborted at least one cycle
-before the next ``fill_start``, so four buffers suffice.
+before the next ``fill_start``, so four buffers suffice. Its abort can wait a
+cycle behind a pending column of the other lane, so the next frame's start
+is held five cycles after the decision and the data is delayed to match.
 
 ``nyk_buf`` and ``nyk_dec``: frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

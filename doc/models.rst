@@ -152,7 +152,7 @@ lost by the jumps.
      - 1040, 1296
      - 130, 162
    * - Close after the stamp, end found
-     - 18
+     - up to 19
      - 3
    * - Latest ``decode_done``
      - R - 171

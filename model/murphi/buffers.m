@@ -7,7 +7,7 @@ const
   FRAME_LONG : 73;         -- F(8) = 584
   LATENCY_SHORT : 130;     -- L(0) = 1040
   LATENCY_LONG : 162;      -- L(8) = 1296
-  CLOSE_DELAY : 3;         -- stamp to close of a frame with a found end, 18 cycles
+  CLOSE_DELAY : 3;         -- stamp to close of a frame with a found end, up to 19 cycles
   DONE_LEAD : 22;          -- latest decode_done, just before check_start
   CHECK_LEAD : 21;         -- R - 170
   CHECK_DONE_LEAD : 13;    -- latest check_done, 64 cycles after check start
