@@ -165,7 +165,8 @@ def info_frames_out(rows, lift, report, segment, last_cycle):
 def stopped_decode(table, columns, want, seen, lift):
     """Outcome of a delivered frame that differs from the full decode, if a stop explains it.
 
-    Only an unconfirmed frame below full size can reach its deadline while
+    Below full size every locked frame waits for the next frame's header
+    before its length is decided, so it can reach its deadline while
     decoding. It then carries the state after some whole row, so one row
     prefix with the delivered iterations must give the delivered bits and
     flag. Returns the iterations, the flag and the range of corrected bits
@@ -175,7 +176,7 @@ def stopped_decode(table, columns, want, seen, lift):
 
     iterations = seen["user"] >> 4 & 15
     flag = bool(seen["user"] >> 8 & 1)
-    if lift >= FULL_LIFT or not want["unconfirmed"] or columns is None:
+    if lift >= FULL_LIFT or columns is None:
         return None
     if seen["last"] != want["release"] or seen["user"] & 15 != want["rate"]:
         return None
@@ -230,12 +231,12 @@ def check_receive(run, segment, report, summary):
 
     # STOPPED FRAMES
     # A stopped frame's outcome replaces the prediction in the counters and
-    # the summary. Fill frames leave no beat, so an unconfirmed fill frame
+    # the summary. Fill frames leave no beat, so a fill frame below full size
     # that may have been stopped only widens the counter ranges.
     for want in predicted:
         want["stopped"] = None
         want["may_stop"] = None
-        if want["fill"] and want["unconfirmed"] and lift < FULL_LIFT:
+        if want["fill"] and lift < FULL_LIFT:
             want["may_stop"] = stopped_fill_range(table, columns[want["stamp"]], want)
 
     # ORDER, TIMING, CONTENT, SIDEBAND
