@@ -6,7 +6,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D NYK_LIFT=32 -I rtl_gold rtl_gold/nyk_sync_tracker.v rtl_gate/nyk_sync_tracker.v miter.sv --top nyk_sync_tracker_miter
+read_slang -D NYK_LIFT=32 -I rtl_gold rtl_gold/nyk_sync_request.v rtl_gold/nyk_sync_start.v rtl_gold/nyk_sync_tracker.v rtl_gate/nyk_sync_tracker.v miter.sv --top nyk_sync_tracker_miter
 prep -top nyk_sync_tracker_miter
 
 [files]

@@ -23,7 +23,7 @@ module nyk_sync_tracker_miter #(
 );
 
   localparam RATE_W = `NYK_RATE_W;
-  localparam START_W = 1 + SEQ_W + 1 + 1 + RATE_W + 1;
+  localparam START_W = 1 + SEQ_W + 1 + 1;
   localparam STATUS_W = 4 + 2 + 8 + 2 + 1 + RATE_W + RATE_W + 4;
 
   wire                gold_start_valid;
@@ -52,9 +52,7 @@ module nyk_sync_tracker_miter #(
       .start_valid      (side``_start_valid), \
       .start_lane       (side``_start[START_W-1]), \
       .start_seq        (side``_start[START_W-2-:SEQ_W]), \
-      .start_fill       (side``_start[RATE_W+2]), \
-      .start_decided    (side``_start[RATE_W+1]), \
-      .start_rate       (side``_start[RATE_W:1]), \
+      .start_fill       (side``_start[1]), \
       .start_abort      (side``_start[0]), \
       .decide_valid     (side``_status[5:4]), \
       .decide_rate      (side``_status[13:6]), \
@@ -110,12 +108,15 @@ module nyk_sync_tracker_miter #(
       assert (gold.rx_rate_reg == gate.rx_rate_reg);
       assert (gold.lane_reg == gate.lane_reg);
       assert (gold.search_reg == gate.search_reg);
+      assert (gold.search_confirmed_reg == gate.search_confirmed_reg);
       assert (gold.search_rate_reg == gate.search_rate_reg);
       assert (gold.search_seq_reg == gate.search_seq_reg);
       assert (gold.search_expected_reg == gate.search_expected_reg);
       assert (gold.search_cw_valid_reg == gate.search_cw_valid_reg);
       assert (gold.search_cw_reg == gate.search_cw_reg);
       assert (gold.tentative_reg == gate.tentative_reg);
+      assert (gold.tentative_rate_reg == gate.tentative_rate_reg);
+      assert (gold.tentative_good_reg == gate.tentative_good_reg);
       assert (gold.tentative_seq_reg == gate.tentative_seq_reg);
       assert (gold.tentative_fill_reg == gate.tentative_fill_reg);
       assert (gold.tentative_cw_valid_reg == gate.tentative_cw_valid_reg);
@@ -124,11 +125,11 @@ module nyk_sync_tracker_miter #(
       assert (gold.spare_seq_reg == gate.spare_seq_reg);
       assert (gold.spare_offset_reg == gate.spare_offset_reg);
       assert (gold.spare_cw_reg == gate.spare_cw_reg);
-      assert (gold.request_value_reg == gate.request_value_reg);
-      assert (gold.request_repeats_reg == gate.request_repeats_reg);
-      assert (gold.peer_request_reg == gate.peer_request_reg);
-      assert (gold.start_now_reg == gate.start_now_reg);
-      assert (gold.late_valid_reg == gate.late_valid_reg);
+      assert (gold.u_request.value_reg == gate.u_request.value_reg);
+      assert (gold.u_request.repeats_reg == gate.u_request.repeats_reg);
+      assert (gold.u_request.peer_request_reg == gate.u_request.peer_request_reg);
+      assert (gold.u_start.start_now_reg == gate.u_start.start_now_reg);
+      assert (gold.u_start.late_valid_reg == gate.u_start.late_valid_reg);
       if (gold.heard_second_reg != gate.heard_second_reg) assert (!gold.heard_valid_reg[1]);
     end
   end
