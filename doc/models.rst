@@ -89,8 +89,8 @@ Abstractions
 
 The receiver updates its rate state once a frame, hundreds of cycles before
 the next frame's length is needed, so no pipeline of ``nyk_sync`` is
-modelled. The model explores 6.6 million states in about 140 s on two
-threads. With three rates the verifier had covered 23 million states without a
+modelled. The model explores 6.6 million states in 110 to 140 s on two
+threads, depending on the machine's load. With three rates the verifier had covered 23 million states without a
 violation when we stopped it after ten minutes, so the committed model keeps
 two.
 
@@ -218,7 +218,7 @@ closes when N(CURRENT) has been tested. For the buffers this is the fallback
 case of the shorter length. The found case waits for the alignment word
 after the frame, so its close moved from 2 to 3 units.
 
-The model explores 1.0 million states in about 110 s. We also ran it with
+The model explores 1.0 million states in 40 to 110 s. We also ran it with
 three buffers, with two slots, with L(8) raised by 80 cycles and with a
 release start that leaves no time after the check, and each of these fails
 as it should. After the close moved to 3 units we repeated the three-buffer,
