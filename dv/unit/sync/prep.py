@@ -45,6 +45,7 @@ class Line:
         self.sent_from = None       # first frame to be delivered, for the sent-frame check
         self.peer_sequence = None   # peer requests the case is built to produce
         self.check_second = False   # compare the second-buffer copies with the stream
+        self.forged = []            # frames whose forged word must confirm them
 
     def clean(self, bits):
         magnitude = self.rng.integers(1, 16, bits.size)
@@ -81,7 +82,18 @@ class Line:
     def llr(self, frame):
         return self.pieces[self.frame_pieces[frame]][1]
 
+    def header_after(self):
+        """A copy of the last frame's header, so that the line goes on past that frame."""
+        last = self.pieces[self.frame_pieces[-1]]
+        self.pieces.append(["header", last[1][:HEADER_BITS].copy(), last[2]])
+
     # ERROR INJECTION
+    def plant_align(self, frame, rate):
+        """A good alignment word inside a frame where a frame of this rate would end."""
+        at = 16 * receiver.frame_beats(rate, self.lift)
+        align = np.array([(header.ALIGN_WORD >> j) & 1 for j in range(ALIGN_BITS)], dtype=np.uint8)
+        self.llr(frame)[at:at + ALIGN_BITS] = self.clean(align)
+
     def flip(self, frame, positions):
         llr = self.llr(frame)
         llr[positions] = -np.maximum(llr[positions], -15)
@@ -282,6 +294,7 @@ def build_case(name, lift, rng):
                 line.fail_control(frames[step])
             if lose_new == "header":
                 line.align_distance(frames[step], 20)
+        line.header_after()
         line.noise(16 * 40)
         line.sent_from = 2
 
@@ -297,6 +310,7 @@ def build_case(name, lift, rng):
             words[k] = header.control_word(current, current, 0, requests[k])
         frames = line.frames(rates, [k == 12 for k in range(len(rates))], words=words)
         line.fail_control(frames[32])
+        line.header_after()
         line.noise(16 * 40)
         line.sent_from = 2
         line.peer_sequence = [8, 4, 7, 4, 6, 4]
@@ -313,6 +327,45 @@ def build_case(name, lift, rng):
             line.fail_control(frames[k])
         for k in (25, 29):
             line.align_distance(frames[k], 20)
+        line.header_after()
+        line.noise(16 * 40)
+        line.sent_from = 2
+        line.check_second = True
+
+    elif name in ("forged_shorter", "forged_longer"):
+        # Every announcement of a step lost and the first frame at the new rate
+        # carrying a valid word with the old rate as CURRENT. The longer step
+        # runs at lane offset 0, which leaves the late start least time.
+        line.noise(170 if name == "forged_shorter" else 160)
+        old, new = (8, 0) if name == "forged_shorter" else (0, 8)
+        step = 9
+        rates = [old] * step + [new] * 7
+        words = rate_plan(rates)
+        words[step] = header.control_word(old, old, 0, 8)
+        frames = line.frames(rates, [k == step + 2 for k in range(len(rates))], words=words)
+        for k in range(step - 4, step):
+            line.fail_control(frames[k])
+        if name == "forged_shorter":
+            # Confirmed frames with a good word at a shorter length keep their own.
+            # At Z = 32 the nearer copy is dropped before its first column.
+            line.plant_align(frames[3], old - 2)
+            line.plant_align(frames[4], old - 4)
+        line.header_after()
+        line.noise(16 * 40)
+        line.sent_from = 2
+        line.forged = [step]
+        line.check_second = True
+
+    elif name == "late_copy":
+        # A step from 2 to 6 with every announcement and the words of the first
+        # two new frames lost. At Z = 32 each losing copy is aborted while both
+        # lanes end columns in the same beat, once in each lane.
+        line.noise(96)
+        rates = [2] * 8 + [6] * 6
+        frames = line.frames(rates)
+        for k in range(4, 10):
+            line.fail_control(frames[k])
+        line.header_after()
         line.noise(16 * 40)
         line.sent_from = 2
         line.check_second = True
@@ -342,6 +395,12 @@ def sent_frames(line, trace, lift):
             frame += 1
         position += llr.size
     return sent
+
+
+def frame_start(line, frame):
+    """Stream bit of the first header bit of a transmitted frame."""
+    piece = line.frame_pieces[frame]
+    return sum(line.pieces[k][1].size for k in range(piece))
 
 
 def trace_cycle(trace, bit):
@@ -421,6 +480,12 @@ def main():
             expected["open"].append({"start_cycle": frame.start_cycle})
     if line.sent_from is not None:
         expected["sent"] = sent_frames(line, trace, args.lift)
+    for frame in line.forged:
+        start = frame_start(line, frame)
+        closed = [f for f in result.closed() if f.start == start]
+        if len(closed) != 1 or not closed[0].confirmed or \
+                closed[0].rate != line.pieces[line.frame_pieces[frame]][2]:
+            raise SystemExit(f"FAIL: the model does not confirm frame {frame} at its sent rate")
     if line.peer_sequence is not None:
         expected["peer_sequence"] = line.peer_sequence
     expected["check_second"] = line.check_second
