@@ -27,6 +27,7 @@ def parse_result(path, lift):
     summary = None
     writes = []
     loads = []
+    late = []
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -47,15 +48,18 @@ def parse_result(path, lift):
                                signed8(lanes)))
             elif fields[0] == "load":
                 loads.append((int(fields[1]), int(fields[2]), int(fields[3])))
+            elif fields[0] == "late":
+                late.append((int(fields[1]), int(fields[2]), int(fields[3])))
             elif fields[0] == "summary":
                 summary = {fields[i]: int(fields[i + 1]) for i in range(1, len(fields), 2)}
-    return frames, columns, summary, writes, loads
+    return frames, columns, summary, writes, loads, late
 
 
 class Checker:
-    def __init__(self, expected, frames, columns, summary, writes=(), loads=()):
+    def __init__(self, expected, frames, columns, summary, writes=(), loads=(), late=()):
         self.writes = writes
         self.loads = loads
+        self.late = late
         self.expected = expected
         self.lift = expected["lift"]
         self.table = code.CodeTable(lift=self.lift)
@@ -247,7 +251,24 @@ class Checker:
             self.check_both_lanes(cover["both_lanes"])
         for older, younger in cover.get("slot_reuse", []):
             self.check_slot_reuse(older, younger)
+        if "late_messages" in cover:
+            self.check_late_messages(cover["late_messages"])
         return self.failures
+
+    def check_late_messages(self, wanted):
+        """Rows whose write-back took the message one cycle after its merge, in frames that
+        were compared with the full decode."""
+        compared = {f["index"] for f in self.expected["frames"]
+                    if not f["deadline"] and not f["in_flight"]}
+        count = 0
+        for cycle, _, buffer in self.late:
+            loaded = [(start, frame) for frame, held, start in self.loads
+                      if held == buffer and start <= cycle]
+            if loaded and max(loaded)[1] in compared:
+                count += 1
+        if count < wanted:
+            self.failures.append(f"{count} rows took their message one cycle after the merge in "
+                                 f"fully compared frames, the case needs {wanted}")
 
     def check_both_lanes(self, wanted):
         """Cycles in which the two write lanes wrote two different buffers."""

@@ -347,6 +347,27 @@ def build_case(name, lift, rng):
         case["min_active"] = 2
         case["cover"]["both_lanes"] = 100
 
+    elif name == "late_message":
+        # Three failing frames close together. The first is cut by its deadline, after which
+        # the other two share one write lane and alternate rows, so that a 10-pair row of one
+        # frame is followed by a 9-pair row of the other. That row's first write-back then
+        # comes one cycle after its merge.
+        schedule = []
+        start = 30
+        for rates, offset_b, offset_c, window in (((0, 0, 0), 0, 10, 250),
+                                                  ((0, 0, 0), 20, 65, 400),
+                                                  ((8, 0, 0), 20, 50, 250),
+                                                  ((0, 0, 0), 30, 70, 250)):
+            frames += [(e, maker.select(e, FAILING_DB[e], failing)) for e in rates]
+            schedule.append((start, start + window + 200))
+            for e, offset in zip(rates[1:], (offset_b, offset_c)):
+                close = start + offset
+                schedule.append((close, max(close + latency(e) - CLOSE_DELAY, schedule[-1][1] + 200)))
+            case["deadline"].append(len(frames) - 3)
+            start = schedule[-1][1] + 20
+        case["min_active"] = 3
+        case["cover"]["late_messages"] = 20
+
     else:
         raise SystemExit(f"unknown case {name}")
 

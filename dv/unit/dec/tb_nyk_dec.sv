@@ -181,6 +181,24 @@ module tb_nyk_dec #(
   int next_frame;
   int frames_checked;
 
+  // WRITE-BACK MESSAGE TAKEN FROM THE CHECK-NODE RESULT
+  // A row whose first write-back pair is one cycle behind its merge takes its
+  // message from the result register, because the queue read still returns
+  // the old word then.
+  logic [1:0] late_message;
+
+  assign late_message[0] = dut.g_lane[0].u_lane.wb1_valid_reg && dut.g_lane[0].u_lane.wb1_first_reg &&
+      !dut.g_lane[0].u_lane.wb1_message_merging && dut.g_lane[0].u_lane.wb1_message_arriving;
+  assign late_message[1] = dut.g_lane[1].u_lane.wb1_valid_reg && dut.g_lane[1].u_lane.wb1_first_reg &&
+      !dut.g_lane[1].u_lane.wb1_message_merging && dut.g_lane[1].u_lane.wb1_message_arriving;
+
+  always @(posedge clk) begin
+    if (!rst && late_message[0])
+      $fwrite(result_file, "late %0d 0 %0d\n", now, dut.g_lane[0].u_lane.wb1_buffer_reg);
+    if (!rst && late_message[1])
+      $fwrite(result_file, "late %0d 1 %0d\n", now, dut.g_lane[1].u_lane.wb1_buffer_reg);
+  end
+
   int fill_pattern;  // 0 random, else a constant byte for idle read data and unsent columns
 
   function automatic logic [POST_W-1:0] random_post();
