@@ -36,20 +36,20 @@ module nyk_buf #(
     input  wire                                decode_done_stopped,
 
     // DECODER POSTERIOR PORTS
-    input  wire                          dec_rd_valid,
-    input  wire [     `NYK_BUF_ID_W-1:0] dec_rd_buffer,
-    input  wire [       `NYK_WORD_W-1:0] dec_rd_word_a,
-    input  wire [       `NYK_WORD_W-1:0] dec_rd_word_b,
-    output wire [  `NYK_POST_W*LIFT-1:0] dec_rd_post_a,
-    output wire [  `NYK_POST_W*LIFT-1:0] dec_rd_post_b,
-    input  wire [                   1:0] dec_wr_valid,
-    input  wire [   2*`NYK_BUF_ID_W-1:0] dec_wr_buffer,
-    input  wire [                   1:0] dec_wr_enable_a,
-    input  wire [                   1:0] dec_wr_enable_b,
-    input  wire [     2*`NYK_WORD_W-1:0] dec_wr_word_a,
-    input  wire [     2*`NYK_WORD_W-1:0] dec_wr_word_b,
-    input  wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_a,
-    input  wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_b,
+    input  wire                                      dec_rd_valid,
+    input  wire [                 `NYK_BUF_ID_W-1:0] dec_rd_buffer,
+    input  wire [                   `NYK_WORD_W-1:0] dec_rd_word_a,
+    input  wire [                   `NYK_WORD_W-1:0] dec_rd_word_b,
+    output wire [              `NYK_POST_W*LIFT-1:0] dec_rd_post_a,
+    output wire [              `NYK_POST_W*LIFT-1:0] dec_rd_post_b,
+    input  wire [                 `NYK_WR_LANES-1:0] dec_wr_valid,
+    input  wire [   `NYK_WR_LANES*`NYK_BUF_ID_W-1:0] dec_wr_buffer,
+    input  wire [                 `NYK_WR_LANES-1:0] dec_wr_enable_a,
+    input  wire [                 `NYK_WR_LANES-1:0] dec_wr_enable_b,
+    input  wire [     `NYK_WR_LANES*`NYK_WORD_W-1:0] dec_wr_word_a,
+    input  wire [     `NYK_WR_LANES*`NYK_WORD_W-1:0] dec_wr_word_b,
+    input  wire [`NYK_WR_LANES*`NYK_POST_W*LIFT-1:0] dec_wr_post_a,
+    input  wire [`NYK_WR_LANES*`NYK_POST_W*LIFT-1:0] dec_wr_post_b,
 
     // CHECK ENGINE
     output wire                        check_start,
@@ -90,7 +90,7 @@ module nyk_buf #(
   localparam WORD_W = `NYK_WORD_W;
   localparam LLR_W = `NYK_LLR_W;
   localparam POST_W = `NYK_POST_W * LIFT;
-  localparam LANES = 2;
+  localparam LANES = `NYK_WR_LANES;
 
   // Ownership states
   localparam STATE_W = 3;

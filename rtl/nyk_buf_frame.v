@@ -3,7 +3,7 @@
 
 module nyk_buf_frame #(
     parameter LIFT  = `NYK_LIFT,
-    parameter LANES = 2
+    parameter LANES = `NYK_WR_LANES
 ) (
     input wire clk,
 

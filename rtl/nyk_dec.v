@@ -21,38 +21,38 @@ module nyk_dec #(
     output wire                                decode_done_stopped,
 
     // POSTERIOR PORTS
-    output wire                          dec_rd_valid,
-    output wire [     `NYK_BUF_ID_W-1:0] dec_rd_buffer,
-    output wire [       `NYK_WORD_W-1:0] dec_rd_word_a,
-    output wire [       `NYK_WORD_W-1:0] dec_rd_word_b,
-    input  wire [  `NYK_POST_W*LIFT-1:0] dec_rd_post_a,
-    input  wire [  `NYK_POST_W*LIFT-1:0] dec_rd_post_b,
-    output wire [                   1:0] dec_wr_valid,
-    output wire [   2*`NYK_BUF_ID_W-1:0] dec_wr_buffer,
-    output wire [                   1:0] dec_wr_enable_a,
-    output wire [                   1:0] dec_wr_enable_b,
-    output wire [     2*`NYK_WORD_W-1:0] dec_wr_word_a,
-    output wire [     2*`NYK_WORD_W-1:0] dec_wr_word_b,
-    output wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_a,
-    output wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_b,
+    output wire                                      dec_rd_valid,
+    output wire [                 `NYK_BUF_ID_W-1:0] dec_rd_buffer,
+    output wire [                   `NYK_WORD_W-1:0] dec_rd_word_a,
+    output wire [                   `NYK_WORD_W-1:0] dec_rd_word_b,
+    input  wire [              `NYK_POST_W*LIFT-1:0] dec_rd_post_a,
+    input  wire [              `NYK_POST_W*LIFT-1:0] dec_rd_post_b,
+    output wire [                 `NYK_WR_LANES-1:0] dec_wr_valid,
+    output wire [   `NYK_WR_LANES*`NYK_BUF_ID_W-1:0] dec_wr_buffer,
+    output wire [                 `NYK_WR_LANES-1:0] dec_wr_enable_a,
+    output wire [                 `NYK_WR_LANES-1:0] dec_wr_enable_b,
+    output wire [     `NYK_WR_LANES*`NYK_WORD_W-1:0] dec_wr_word_a,
+    output wire [     `NYK_WR_LANES*`NYK_WORD_W-1:0] dec_wr_word_b,
+    output wire [`NYK_WR_LANES*`NYK_POST_W*LIFT-1:0] dec_wr_post_a,
+    output wire [`NYK_WR_LANES*`NYK_POST_W*LIFT-1:0] dec_wr_post_b,
 
     // CHECK
-    input  wire                        check_start,
-    input  wire [   `NYK_BUF_ID_W-1:0] check_buffer,
-    input  wire [     `NYK_RATE_W-1:0] check_rate,
-    output wire                        chk_rd_valid,
-    output wire [     `NYK_WORD_W-1:0] chk_rd_word_a,
-    output wire [     `NYK_WORD_W-1:0] chk_rd_word_b,
-    input  wire [`NYK_POST_W*LIFT-1:0] chk_rd_post_a,
-    input  wire [`NYK_POST_W*LIFT-1:0] chk_rd_post_b,
-    input  wire [            LIFT-1:0] chk_rd_hard_a,
-    input  wire [            LIFT-1:0] chk_rd_hard_b,
-    output wire                        check_done,
-    output wire [   `NYK_BUF_ID_W-1:0] check_done_buffer,
-    output wire                        check_uncorrectable,
-    output wire [     `NYK_ITER_W-1:0] check_iterations,
-    output wire [                13:0] check_corrected,
-    output wire [                13:0] check_bits,
+    input  wire                          check_start,
+    input  wire [     `NYK_BUF_ID_W-1:0] check_buffer,
+    input  wire [       `NYK_RATE_W-1:0] check_rate,
+    output wire                          chk_rd_valid,
+    output wire [       `NYK_WORD_W-1:0] chk_rd_word_a,
+    output wire [       `NYK_WORD_W-1:0] chk_rd_word_b,
+    input  wire [  `NYK_POST_W*LIFT-1:0] chk_rd_post_a,
+    input  wire [  `NYK_POST_W*LIFT-1:0] chk_rd_post_b,
+    input  wire [              LIFT-1:0] chk_rd_hard_a,
+    input  wire [              LIFT-1:0] chk_rd_hard_b,
+    output wire                          check_done,
+    output wire [     `NYK_BUF_ID_W-1:0] check_done_buffer,
+    output wire                          check_uncorrectable,
+    output wire [       `NYK_ITER_W-1:0] check_iterations,
+    output wire [`NYK_CHECK_COUNT_W-1:0] check_corrected,
+    output wire [`NYK_CHECK_COUNT_W-1:0] check_bits,
 
     // ROTATION LOOKUP
     input  wire [`NYK_BUF_ID_W-1:0] rot_buffer,
@@ -61,6 +61,7 @@ module nyk_dec #(
 );
 
   localparam BUFFERS = `NYK_BUFFERS;
+  localparam LANES = `NYK_WR_LANES;
   localparam ID_W = `NYK_BUF_ID_W;
   localparam SLOT_W = `NYK_SLOT_W;
   localparam ROW_W = `NYK_ROW_W;
@@ -78,48 +79,48 @@ module nyk_dec #(
   localparam QWORD_W = 2 * (`NYK_POST_W + 1);
 
   // ISSUE
-  wire [       BUFFERS-1:0] may_issue;
-  wire [       BUFFERS-1:0] frame_busy;
-  wire [       BUFFERS-1:0] frame_lane;
-  wire [       BUFFERS-1:0] issue_finished;
-  wire [       BUFFERS-1:0] early_stopped;
-  wire [       BUFFERS-1:0] early_stop_enable;
-  wire [BUFFERS*ITER_W-1:0] iterations;
-  wire [     2*ENTRY_W-1:0] lane_tail_entry;
-  wire [     2*QADDR_W-1:0] lane_q_tail;
-  wire [ 2*(QADDR_W+1)-1:0] lane_q_free;
-  wire [               1:0] lane_rows_full;
-  wire [               1:0] commit_valid;
-  wire [        2*ID_W-1:0] commit_buffer;
-  wire [               1:0] commit_used_a;
-  wire [               1:0] commit_used_b;
-  wire [       2*COL_W-1:0] commit_column_a;
-  wire [       2*COL_W-1:0] commit_column_b;
-  wire [     2*SHIFT_W-1:0] commit_shift_a;
-  wire [     2*SHIFT_W-1:0] commit_shift_b;
-  wire [        SLOT_W-1:0] issue_slot;
-  wire [         ROW_W-1:0] issue_row;
-  wire [        PAIR_W-1:0] issue_pair;
-  wire                      issue_first;
-  wire                      issue_last;
-  wire                      issue_lane;
-  wire [       ENTRY_W-1:0] issue_entry;
-  wire [       QADDR_W-1:0] issue_q_address;
-  wire                      issue_used_a;
-  wire                      issue_used_b;
-  wire [       SHIFT_W-1:0] issue_shift_a;
-  wire [       SHIFT_W-1:0] issue_shift_b;
-  wire [         COL_W-1:0] issue_column_a;
-  wire [         COL_W-1:0] issue_column_b;
-  wire [       SHIFT_W-1:0] issue_rotation_a;
-  wire [       SHIFT_W-1:0] issue_rotation_b;
-  wire [               1:0] alloc_valid;
-  wire [          ID_W-1:0] alloc_buffer;
-  wire [         ROW_W-1:0] alloc_row;
-  wire [        PAIR_W-1:0] alloc_pairs;
-  wire                      alloc_last_of_iteration;
-  wire [               1:0] abort_valid;
-  wire [       ENTRY_W-1:0] abort_entry;
+  wire [          BUFFERS-1:0] may_issue;
+  wire [          BUFFERS-1:0] frame_busy;
+  wire [          BUFFERS-1:0] frame_lane;
+  wire [          BUFFERS-1:0] issue_finished;
+  wire [          BUFFERS-1:0] early_stopped;
+  wire [          BUFFERS-1:0] early_stop_enable;
+  wire [   BUFFERS*ITER_W-1:0] iterations;
+  wire [    LANES*ENTRY_W-1:0] lane_tail_entry;
+  wire [    LANES*QADDR_W-1:0] lane_q_tail;
+  wire [LANES*(QADDR_W+1)-1:0] lane_q_free;
+  wire [            LANES-1:0] lane_rows_full;
+  wire [            LANES-1:0] commit_valid;
+  wire [       LANES*ID_W-1:0] commit_buffer;
+  wire [            LANES-1:0] commit_used_a;
+  wire [            LANES-1:0] commit_used_b;
+  wire [      LANES*COL_W-1:0] commit_column_a;
+  wire [      LANES*COL_W-1:0] commit_column_b;
+  wire [    LANES*SHIFT_W-1:0] commit_shift_a;
+  wire [    LANES*SHIFT_W-1:0] commit_shift_b;
+  wire [           SLOT_W-1:0] issue_slot;
+  wire [            ROW_W-1:0] issue_row;
+  wire [           PAIR_W-1:0] issue_pair;
+  wire                         issue_first;
+  wire                         issue_last;
+  wire                         issue_lane;
+  wire [          ENTRY_W-1:0] issue_entry;
+  wire [          QADDR_W-1:0] issue_q_address;
+  wire                         issue_used_a;
+  wire                         issue_used_b;
+  wire [          SHIFT_W-1:0] issue_shift_a;
+  wire [          SHIFT_W-1:0] issue_shift_b;
+  wire [            COL_W-1:0] issue_column_a;
+  wire [            COL_W-1:0] issue_column_b;
+  wire [          SHIFT_W-1:0] issue_rotation_a;
+  wire [          SHIFT_W-1:0] issue_rotation_b;
+  wire [            LANES-1:0] alloc_valid;
+  wire [             ID_W-1:0] alloc_buffer;
+  wire [            ROW_W-1:0] alloc_row;
+  wire [           PAIR_W-1:0] alloc_pairs;
+  wire                         alloc_last_of_iteration;
+  wire [            LANES-1:0] abort_valid;
+  wire [          ENTRY_W-1:0] abort_entry;
 
   nyk_dec_issue #(
       .LIFT   (LIFT),
@@ -275,16 +276,16 @@ module nyk_dec #(
   );
 
   // WRITE-BACK LANES
-  wire [1:0] row_end_valid;
-  wire [2*ID_W-1:0] row_end_buffer;
-  wire [1:0] row_end_first_row;
-  wire [1:0] row_end_last_of_iteration;
-  wire [1:0] row_end_squashed;
-  wire [1:0] row_end_ok;
+  wire [LANES-1:0] row_end_valid;
+  wire [LANES*ID_W-1:0] row_end_buffer;
+  wire [LANES-1:0] row_end_first_row;
+  wire [LANES-1:0] row_end_last_of_iteration;
+  wire [LANES-1:0] row_end_squashed;
+  wire [LANES-1:0] row_end_ok;
 
   genvar l;
   generate
-    for (l = 0; l < 2; l = l + 1) begin : g_lane
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
       wire this_lane = l[0];
 
       nyk_dec_lane #(

@@ -31,12 +31,12 @@ module nyk_dec_check #(
     input  wire [`NYK_BUFFERS*`NYK_ITER_W-1:0] iterations,
 
     // RESULT
-    output reg                     check_done,
-    output reg [`NYK_BUF_ID_W-1:0] check_done_buffer,
-    output reg                     check_uncorrectable,
-    output reg [  `NYK_ITER_W-1:0] check_iterations,
-    output reg [             13:0] check_corrected,
-    output reg [             13:0] check_bits
+    output reg                          check_done,
+    output reg [     `NYK_BUF_ID_W-1:0] check_done_buffer,
+    output reg                          check_uncorrectable,
+    output reg [       `NYK_ITER_W-1:0] check_iterations,
+    output reg [`NYK_CHECK_COUNT_W-1:0] check_corrected,
+    output reg [`NYK_CHECK_COUNT_W-1:0] check_bits
 );
 
   localparam ID_W = `NYK_BUF_ID_W;
@@ -50,7 +50,7 @@ module nyk_dec_check #(
   localparam EDGE_W = `NYK_EDGE_W;
   localparam ITER_W = `NYK_ITER_W;
   localparam POST_W = `NYK_POST_W;
-  localparam COUNT_W = 14;
+  localparam COUNT_W = `NYK_CHECK_COUNT_W;
   localparam GROUP_W = 64;
   localparam GROUPS = 2 * LIFT / GROUP_W;
   localparam GROUP_COUNT_W = 7;

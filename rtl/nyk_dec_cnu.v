@@ -38,6 +38,7 @@ module nyk_dec_cnu #(
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
   localparam [POST_W-1:0] POST_MAX = `NYK_POST_MAX;
   localparam [POST_W-1:0] POST_MIN = ~POST_MAX + 1'b1;
+  localparam [MAG_W+1:0] SCALE_ROUND = 2;
 
   // Clamp a 9-bit sum to -127..127.
   function [POST_W-1:0] saturate;
@@ -67,7 +68,7 @@ module nyk_dec_cnu #(
     reg [MAG_W+1:0] sum;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      sum   = {1'b0, m, 1'b0} + {2'b00, m} + 7'd2;
+      sum   = {1'b0, m, 1'b0} + {2'b00, m} + SCALE_ROUND;
       scale = sum[MAG_W+1:2];
     end
   endfunction

@@ -68,7 +68,11 @@ module nyk_dec_datapath #(
   localparam ROWS = `NYK_BASE_ROWS;
   localparam POST_W = `NYK_POST_W;
   localparam STORE_DEPTH = `NYK_SLOTS * ROWS;
-  localparam STORE_ADDR_W = 6;
+  localparam STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam [STORE_ADDR_W-1:0] STORE_STRIDE = ROWS;
+  localparam FLAGS = BUFFERS * ROWS;
+  localparam FLAG_W = $clog2(FLAGS);
+  localparam [FLAG_W-1:0] FLAG_STRIDE = ROWS;
   localparam SPLIT = (LIFT_W + 1) / 2;
 
   // PIPELINE
@@ -177,15 +181,16 @@ module nyk_dec_datapath #(
   // first pair, and the read data stay on the port for the rest of the row.
   // A per-buffer flag stands for the zero messages of a frame's first
   // iteration, so the store is never cleared.
-  reg  [BUFFERS*ROWS-1:0] message_valid_flags_reg;
-  wire [  MSG_W*LIFT-1:0] message_read_data;
-  wire [  MSG_W*LIFT-1:0] message_write_data;
+  reg [FLAGS-1:0] message_valid_flags_reg;
+  wire [MSG_W*LIFT-1:0] message_read_data;
+  wire [MSG_W*LIFT-1:0] message_write_data;
 
   function [STORE_ADDR_W-1:0] store_address;
     input [SLOT_W-1:0] slot;
     input [ROW_W-1:0] row;
     begin
-      store_address = {1'b0, slot, 3'b000} + {2'b00, slot, 2'b00} + {2'b00, row};
+      store_address = {{(STORE_ADDR_W - SLOT_W) {1'b0}}, slot} * STORE_STRIDE +
+          {{(STORE_ADDR_W - ROW_W) {1'b0}}, row};
     end
   endfunction
 
@@ -203,17 +208,17 @@ module nyk_dec_datapath #(
       .wr_data  (message_write_data)
   );
 
-  // buffer * 12 + row
-  function [5:0] flag_index;
+  function [FLAG_W-1:0] flag_index;
     input [ID_W-1:0] buffer;
     input [ROW_W-1:0] row;
     begin
-      flag_index = {1'b0, buffer, 3'b000} + {2'b00, buffer, 2'b00} + {2'b00, row};
+      flag_index = {{(FLAG_W - ID_W) {1'b0}}, buffer} * FLAG_STRIDE +
+          {{(FLAG_W - ROW_W) {1'b0}}, row};
     end
   endfunction
 
   function row_flag;
-    input [BUFFERS*ROWS-1:0] flags;
+    input [FLAGS-1:0] flags;
     input [ID_W-1:0] buffer;
     input [ROW_W-1:0] row;
     integer buffer_index;
@@ -231,7 +236,7 @@ module nyk_dec_datapath #(
 
   always @(posedge clk) begin
     if (rst) begin
-      message_valid_flags_reg <= {(BUFFERS * ROWS) {1'b0}};
+      message_valid_flags_reg <= {FLAGS{1'b0}};
     end else begin
       for (n = 0; n < BUFFERS; n = n + 1) begin
         if (decode_start[n]) message_valid_flags_reg[n*ROWS+:ROWS] <= {ROWS{1'b0}};

@@ -13,14 +13,14 @@ module nyk_dec_frame (
     input wire [`NYK_BUFFERS-1:0] issue_finished,
 
     // ROW QUEUE EVENTS
-    input wire [                1:0] alloc_valid,
-    input wire [  `NYK_BUF_ID_W-1:0] alloc_buffer,
-    input wire [                1:0] row_end_valid,
-    input wire [2*`NYK_BUF_ID_W-1:0] row_end_buffer,
-    input wire [                1:0] row_end_first_row,
-    input wire [                1:0] row_end_last_of_iteration,
-    input wire [                1:0] row_end_squashed,
-    input wire [                1:0] row_end_ok,
+    input wire [              `NYK_WR_LANES-1:0] alloc_valid,
+    input wire [              `NYK_BUF_ID_W-1:0] alloc_buffer,
+    input wire [              `NYK_WR_LANES-1:0] row_end_valid,
+    input wire [`NYK_WR_LANES*`NYK_BUF_ID_W-1:0] row_end_buffer,
+    input wire [              `NYK_WR_LANES-1:0] row_end_first_row,
+    input wire [              `NYK_WR_LANES-1:0] row_end_last_of_iteration,
+    input wire [              `NYK_WR_LANES-1:0] row_end_squashed,
+    input wire [              `NYK_WR_LANES-1:0] row_end_ok,
 
     // STATE
     output wire [            `NYK_BUFFERS-1:0] may_issue,
@@ -37,6 +37,7 @@ module nyk_dec_frame (
 );
 
   localparam BUFFERS = `NYK_BUFFERS;
+  localparam LANES = `NYK_WR_LANES;
   localparam ID_W = `NYK_BUF_ID_W;
   localparam ITER_W = `NYK_ITER_W;
   localparam COUNT_W = 5;  // rows queued on both lanes
@@ -112,7 +113,7 @@ module nyk_dec_frame (
           count = count + 1'b1;
           lane_reg[b] <= alloc_valid[1];
         end
-        for (l = 0; l < 2; l = l + 1) begin
+        for (l = 0; l < LANES; l = l + 1) begin
           if (row_end_valid[l] && row_end_buffer[l*ID_W+:ID_W] == b[ID_W-1:0]) begin
             count = count - 1'b1;
             if (!row_end_squashed[l]) begin

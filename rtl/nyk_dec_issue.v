@@ -21,18 +21,18 @@ module nyk_dec_issue #(
     output wire [            `NYK_BUFFERS-1:0] issue_finished,
 
     // LANE STATUS
-    input wire [    2*ENTRY_W-1:0] lane_tail_entry,
-    input wire [    2*QADDR_W-1:0] lane_q_tail,
-    input wire [2*(QADDR_W+1)-1:0] lane_q_free,
-    input wire [              1:0] lane_rows_full,
+    input wire [    `NYK_WR_LANES*ENTRY_W-1:0] lane_tail_entry,
+    input wire [    `NYK_WR_LANES*QADDR_W-1:0] lane_q_tail,
+    input wire [`NYK_WR_LANES*(QADDR_W+1)-1:0] lane_q_free,
+    input wire [            `NYK_WR_LANES-1:0] lane_rows_full,
 
     // COMMITS
-    input wire [                1:0] commit_valid,
-    input wire [2*`NYK_BUF_ID_W-1:0] commit_buffer,
-    input wire [                1:0] commit_used_a,
-    input wire [                1:0] commit_used_b,
-    input wire [   2*`NYK_COL_W-1:0] commit_column_a,
-    input wire [   2*`NYK_COL_W-1:0] commit_column_b,
+    input wire [              `NYK_WR_LANES-1:0] commit_valid,
+    input wire [`NYK_WR_LANES*`NYK_BUF_ID_W-1:0] commit_buffer,
+    input wire [              `NYK_WR_LANES-1:0] commit_used_a,
+    input wire [              `NYK_WR_LANES-1:0] commit_used_b,
+    input wire [   `NYK_WR_LANES*`NYK_COL_W-1:0] commit_column_a,
+    input wire [   `NYK_WR_LANES*`NYK_COL_W-1:0] commit_column_b,
 
     // READ REQUEST
     output reg                     dec_rd_valid,
@@ -57,16 +57,17 @@ module nyk_dec_issue #(
     output reg [  `NYK_COL_W-1:0] issue_column_b,
 
     // ROW QUEUE
-    output wire [              1:0] alloc_valid,
+    output wire [`NYK_WR_LANES-1:0] alloc_valid,
     output wire [`NYK_BUF_ID_W-1:0] alloc_buffer,
     output wire [   `NYK_ROW_W-1:0] alloc_row,
     output wire [  `NYK_PAIR_W-1:0] alloc_pairs,
     output wire                     alloc_last_of_iteration,
-    output wire [              1:0] abort_valid,
+    output wire [`NYK_WR_LANES-1:0] abort_valid,
     output wire [      ENTRY_W-1:0] abort_entry
 );
 
   localparam BUFFERS = `NYK_BUFFERS;
+  localparam LANES = `NYK_WR_LANES;
   localparam ID_W = `NYK_BUF_ID_W;
   localparam RATE_W = `NYK_RATE_W;
   localparam SLOT_W = `NYK_SLOT_W;
@@ -74,13 +75,15 @@ module nyk_dec_issue #(
   localparam PAIR_W = `NYK_PAIR_W;
   localparam COL_W = `NYK_COL_W;
   localparam COLS = `NYK_BASE_COLS;
+  localparam PENDING_W = $clog2(BUFFERS * COLS);
+  localparam [PENDING_W-1:0] PENDING_STRIDE = COLS;
   localparam WORD_W = `NYK_WORD_W;
   localparam SHIFT_W = `NYK_SHIFT_W;
   localparam EDGE_W = `NYK_EDGE_W;
   localparam ITER_W = `NYK_ITER_W;
   localparam [ITER_W-1:0] LAST_ITERATION = `NYK_ITER_MAX - 1;
   localparam [ROW_W-1:0] CORE_ROWS = `NYK_CORE_ROWS;
-  localparam [ROW_W-1:0] FIRST_GROUP_END = 4'd7;
+  localparam [ROW_W-1:0] FIRST_GROUP_END = 7;
 
   integer                       b;
   integer                       c;
@@ -199,11 +202,12 @@ module nyk_dec_issue #(
     end
   endfunction
 
-  function [7:0] pending_index;
+  function [PENDING_W-1:0] pending_index;
     input [ID_W-1:0] buffer;
     input [COL_W-1:0] column;
     begin
-      pending_index = {1'b0, buffer, 5'b00000} + {4'b0000, buffer, 2'b00} + {2'b00, column};
+      pending_index = {{(PENDING_W - ID_W) {1'b0}}, buffer} * PENDING_STRIDE +
+          {{(PENDING_W - COL_W) {1'b0}}, column};
     end
   endfunction
 
@@ -413,7 +417,7 @@ module nyk_dec_issue #(
       finished_reg <= {BUFFERS{1'b1}};
       pending_reg  <= {(BUFFERS * COLS) {1'b0}};
     end else begin
-      for (l = 0; l < 2; l = l + 1) begin
+      for (l = 0; l < LANES; l = l + 1) begin
         if (commit_valid[l]) begin
           if (commit_used_a[l])
             pending_reg[pending_index(

@@ -84,10 +84,23 @@ module nyk_dec_lane #(
   localparam Q_DEPTH = 1 << QADDR_W;
   localparam [POST_W-1:0] POST_MAX = `NYK_POST_MAX;
   localparam [POST_W-1:0] POST_MIN = ~POST_MAX + 1'b1;
+
+  // Q word fields, low to high: Q and hard decision of bank A, then of bank B
+  localparam Q_A_LSB = 0;
+  localparam HARD_A_BIT = POST_W;
+  localparam Q_B_LSB = POST_W + 1;
+  localparam HARD_B_BIT = 2 * POST_W + 1;
+
+  // Write-back message fields, low to high: min1, min2, idx, sign
+  localparam MIN1_LSB = 0;
+  localparam MIN2_LSB = MAG_W;
+  localparam INDEX_LSB = 2 * MAG_W;
+  localparam SIGN_BIT = WBMSG_W - 1;
   // Cycles a lane waits before the next row of a frame that may just have
   // converged, so that the decision is known when that row's first pair
   // reaches the write register.
-  localparam [1:0] DECISION_GAP = 2'd2;
+  localparam GAP_W = 2;
+  localparam [GAP_W-1:0] DECISION_GAP = 2;
 
   integer lane_index;
   integer check_index;
@@ -116,14 +129,14 @@ module nyk_dec_lane #(
   reg [QADDR_W-1:0] q_tail_reg;
   reg [QADDR_W:0] q_free_reg;
   reg [PAIR_W-1:0] position_reg;
-  reg [1:0] gap_reg;
+  reg [GAP_W-1:0] gap_reg;
   reg [ID_W-1:0] gap_buffer_reg;
 
   wire [ID_W-1:0] head_buffer = queue_buffer_reg[head_reg];
   wire [ROW_W-1:0] head_row = queue_row_reg[head_reg];
   wire [PAIR_W-1:0] head_pairs = queue_pairs_reg[head_reg];
   wire head_last = queue_last_reg[head_reg];
-  wire gap_blocks = (gap_reg != 2'd0) && (gap_buffer_reg == head_buffer);
+  wire gap_blocks = (gap_reg != {GAP_W{1'b0}}) && (gap_buffer_reg == head_buffer);
   wire emit = (count_reg != {(ENTRY_W + 1) {1'b0}}) && queue_ready_reg[head_reg] && !gap_blocks;
   wire skip = queue_squash_reg[head_reg] | early_stopped[head_buffer];
   wire row_end = skip || (position_reg == head_pairs - 1'b1);
@@ -155,7 +168,7 @@ module nyk_dec_lane #(
       q_tail_reg       <= {QADDR_W{1'b0}};
       q_free_reg       <= Q_DEPTH[QADDR_W:0];
       position_reg     <= {PAIR_W{1'b0}};
-      gap_reg          <= 2'd0;
+      gap_reg          <= {GAP_W{1'b0}};
       gap_buffer_reg   <= {ID_W{1'b0}};
     end else begin
       if (alloc_valid) begin
@@ -186,7 +199,7 @@ module nyk_dec_lane #(
       if (pop && !skip && head_last && early_stop_enable[head_buffer]) begin
         gap_reg        <= DECISION_GAP;
         gap_buffer_reg <= head_buffer;
-      end else if (gap_reg != 2'd0) begin
+      end else if (gap_reg != {GAP_W{1'b0}}) begin
         gap_reg <= gap_reg - 1'b1;
       end
     end
@@ -408,14 +421,16 @@ module nyk_dec_lane #(
     for (lane_index = 0; lane_index < LIFT; lane_index = lane_index + 1) begin
       q_word = q_data[lane_index*QWORD_W+:QWORD_W];
       message = message_reg[lane_index*WBMSG_W+:WBMSG_W];
-      q_a = q_word[0+:POST_W];
-      q_b = q_word[POST_W+1+:POST_W];
-      hard_old_a[lane_index] = q_word[POST_W];
-      hard_old_b[lane_index] = q_word[2*POST_W+1];
-      mag_a = (message[2*MAG_W+:EDGE_W] == edge_a) ? message[MAG_W+:MAG_W] : message[0+:MAG_W];
-      mag_b = (message[2*MAG_W+:EDGE_W] == edge_b) ? message[MAG_W+:MAG_W] : message[0+:MAG_W];
-      negative_a = message[WBMSG_W-1] ^ q_a[POST_W-1];
-      negative_b = message[WBMSG_W-1] ^ q_b[POST_W-1];
+      q_a = q_word[Q_A_LSB+:POST_W];
+      q_b = q_word[Q_B_LSB+:POST_W];
+      hard_old_a[lane_index] = q_word[HARD_A_BIT];
+      hard_old_b[lane_index] = q_word[HARD_B_BIT];
+      mag_a = (message[INDEX_LSB+:EDGE_W] == edge_a) ? message[MIN2_LSB+:MAG_W] :
+          message[MIN1_LSB+:MAG_W];
+      mag_b = (message[INDEX_LSB+:EDGE_W] == edge_b) ? message[MIN2_LSB+:MAG_W] :
+          message[MIN1_LSB+:MAG_W];
+      negative_a = message[SIGN_BIT] ^ q_a[POST_W-1];
+      negative_b = message[SIGN_BIT] ^ q_b[POST_W-1];
       wide_a = {q_a[POST_W-1], q_a};
       wide_b = {q_b[POST_W-1], q_b};
       post_a_next[lane_index*POST_W+:POST_W] = saturate(negative_a ? wide_a - {{(POST_W + 1 - MAG_W) {1'b0}}, mag_a} :

@@ -8,14 +8,14 @@ module nyk_dec_rotation (
     input wire [`NYK_BUFFERS-1:0] decode_start,
 
     // COMMITS
-    input wire [                1:0] commit_valid,
-    input wire [2*`NYK_BUF_ID_W-1:0] commit_buffer,
-    input wire [                1:0] commit_used_a,
-    input wire [                1:0] commit_used_b,
-    input wire [   2*`NYK_COL_W-1:0] commit_column_a,
-    input wire [   2*`NYK_COL_W-1:0] commit_column_b,
-    input wire [ 2*`NYK_SHIFT_W-1:0] commit_shift_a,
-    input wire [ 2*`NYK_SHIFT_W-1:0] commit_shift_b,
+    input wire [              `NYK_WR_LANES-1:0] commit_valid,
+    input wire [`NYK_WR_LANES*`NYK_BUF_ID_W-1:0] commit_buffer,
+    input wire [              `NYK_WR_LANES-1:0] commit_used_a,
+    input wire [              `NYK_WR_LANES-1:0] commit_used_b,
+    input wire [   `NYK_WR_LANES*`NYK_COL_W-1:0] commit_column_a,
+    input wire [   `NYK_WR_LANES*`NYK_COL_W-1:0] commit_column_b,
+    input wire [ `NYK_WR_LANES*`NYK_SHIFT_W-1:0] commit_shift_a,
+    input wire [ `NYK_WR_LANES*`NYK_SHIFT_W-1:0] commit_shift_b,
 
     // ISSUE LOOKUP
     input  wire [`NYK_BUF_ID_W-1:0] issue_buffer,
@@ -38,22 +38,26 @@ module nyk_dec_rotation (
 );
 
   localparam BUFFERS = `NYK_BUFFERS;
+  localparam LANES = `NYK_WR_LANES;
   localparam ID_W = `NYK_BUF_ID_W;
   localparam COLS = `NYK_BASE_COLS;
   localparam COL_W = `NYK_COL_W;
   localparam SHIFT_W = `NYK_SHIFT_W;
   localparam ENTRIES = BUFFERS * COLS;
+  localparam ENTRY_W = $clog2(ENTRIES);
+  localparam [ENTRY_W-1:0] ENTRY_STRIDE = COLS;
 
   integer e;
   integer l;
 
   reg [ENTRIES*SHIFT_W-1:0] rotation_reg;
 
-  function [7:0] entry_index;
+  function [ENTRY_W-1:0] entry_index;
     input [ID_W-1:0] buffer;
     input [COL_W-1:0] column;
     begin
-      entry_index = {1'b0, buffer, 5'b00000} + {4'b0000, buffer, 2'b00} + {2'b00, column};
+      entry_index = {{(ENTRY_W - ID_W) {1'b0}}, buffer} * ENTRY_STRIDE +
+          {{(ENTRY_W - COL_W) {1'b0}}, column};
     end
   endfunction
 
@@ -82,14 +86,14 @@ module nyk_dec_rotation (
       rotation_reg <= {(ENTRIES * SHIFT_W) {1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        for (l = 0; l < 2; l = l + 1) begin
+        for (l = 0; l < LANES; l = l + 1) begin
           if (commit_valid[l] && commit_used_a[l] && entry_index(
                   commit_buffer[l*ID_W+:ID_W], commit_column_a[l*COL_W+:COL_W]
-              ) == e[7:0])
+              ) == e[ENTRY_W-1:0])
             rotation_reg[e*SHIFT_W+:SHIFT_W] <= commit_shift_a[l*SHIFT_W+:SHIFT_W];
           if (commit_valid[l] && commit_used_b[l] && entry_index(
                   commit_buffer[l*ID_W+:ID_W], commit_column_b[l*COL_W+:COL_W]
-              ) == e[7:0])
+              ) == e[ENTRY_W-1:0])
             rotation_reg[e*SHIFT_W+:SHIFT_W] <= commit_shift_b[l*SHIFT_W+:SHIFT_W];
         end
       end

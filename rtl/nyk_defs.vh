@@ -50,6 +50,10 @@
 `define NYK_SLOT_W 2
 `define NYK_BUF_RD_LAT 2
 
+// DECODER
+`define NYK_WR_LANES 2
+`define NYK_CHECK_COUNT_W 14
+
 // FRAME TIMING (cycles, full-size frame period at every LIFT)
 `define NYK_TIME_W 16
 `define NYK_FRAME_BASE 456
