@@ -211,31 +211,35 @@ module nyk_dec_check #(
   wire [SHIFT_W-1:0] align_b = s1_shift_b_reg - rotation_b;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // STAGES 2 AND 3: DATA, THEN THE 1-BIT SHIFTERS
+  // STAGES 2 TO 4: DATA, HARD DECISIONS, THEN THE 1-BIT SHIFTERS
   // Posterior hard decisions are aligned to the row's check lanes for the
   // syndrome. The channel hard decisions are brought into the stored rotation
   // of the column for the corrected-bit count.
-  reg                valid_reg                             [2:5];
-  reg                first_reg                             [2:4];
-  reg                row_end_reg                           [2:4];
-  reg                last_reg                              [2:5];
-  reg                used_a_reg                            [2:4];
-  reg                used_b_reg                            [2:4];
-  reg                count_a_reg                           [2:4];
-  reg                count_b_reg                           [2:4];
-  reg  [ LIFT_W-1:0] align_a_reg                           [2:3];
-  reg  [ LIFT_W-1:0] align_b_reg                           [2:3];
-  reg  [ LIFT_W-1:0] stored_a_reg                          [2:3];
-  reg  [ LIFT_W-1:0] stored_b_reg                          [2:3];
+  reg                valid_reg                             [2:6];
+  reg                first_reg                             [2:5];
+  reg                row_end_reg                           [2:5];
+  reg                last_reg                              [2:6];
+  reg                used_a_reg                            [2:5];
+  reg                used_b_reg                            [2:5];
+  reg                count_a_reg                           [2:5];
+  reg                count_b_reg                           [2:5];
+  reg  [ LIFT_W-1:0] align_a_reg                           [2:4];
+  reg  [ LIFT_W-1:0] align_b_reg                           [2:4];
+  reg  [ LIFT_W-1:0] stored_a_reg                          [2:4];
+  reg  [ LIFT_W-1:0] stored_b_reg                          [2:4];
   reg  [   LIFT-1:0] hard_post_a_reg;
   reg  [   LIFT-1:0] hard_post_b_reg;
+  reg  [   LIFT-1:0] channel_hard_a_reg;
+  reg  [   LIFT-1:0] channel_hard_b_reg;
+  reg  [   LIFT-1:0] hard_post_late_a_reg;
+  reg  [   LIFT-1:0] hard_post_late_b_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      for (k = 2; k <= 5; k = k + 1) valid_reg[k] <= 1'b0;
+      for (k = 2; k <= 6; k = k + 1) valid_reg[k] <= 1'b0;
     end else begin
       valid_reg[2] <= chk_rd_valid;
-      for (k = 3; k <= 5; k = k + 1) valid_reg[k] <= valid_reg[k-1];
+      for (k = 3; k <= 6; k = k + 1) valid_reg[k] <= valid_reg[k-1];
     end
   end
 
@@ -251,11 +255,13 @@ module nyk_dec_check #(
     align_b_reg[2]  <= align_b[LIFT_W-1:0];
     stored_a_reg[2] <= rotation_a[LIFT_W-1:0];
     stored_b_reg[2] <= rotation_b[LIFT_W-1:0];
-    align_a_reg[3]  <= align_a_reg[2];
-    align_b_reg[3]  <= align_b_reg[2];
-    stored_a_reg[3] <= stored_a_reg[2];
-    stored_b_reg[3] <= stored_b_reg[2];
     for (k = 3; k <= 4; k = k + 1) begin
+      align_a_reg[k]  <= align_a_reg[k-1];
+      align_b_reg[k]  <= align_b_reg[k-1];
+      stored_a_reg[k] <= stored_a_reg[k-1];
+      stored_b_reg[k] <= stored_b_reg[k-1];
+    end
+    for (k = 3; k <= 5; k = k + 1) begin
       first_reg[k]   <= first_reg[k-1];
       row_end_reg[k] <= row_end_reg[k-1];
       used_a_reg[k]  <= used_a_reg[k-1];
@@ -263,7 +269,7 @@ module nyk_dec_check #(
       count_a_reg[k] <= count_a_reg[k-1];
       count_b_reg[k] <= count_b_reg[k-1];
     end
-    for (k = 3; k <= 5; k = k + 1) last_reg[k] <= last_reg[k-1];
+    for (k = 3; k <= 6; k = k + 1) last_reg[k] <= last_reg[k-1];
   end
 
   reg [LIFT-1:0] hard_post_a;
@@ -278,9 +284,15 @@ module nyk_dec_check #(
     end
   end
 
+  // The read data are registered as hard decisions ahead of the shifters,
+  // because the buffer drives them from across the unit border.
   always @(posedge clk) begin
-    hard_post_a_reg <= hard_post_a;
-    hard_post_b_reg <= hard_post_b;
+    hard_post_a_reg      <= hard_post_a;
+    hard_post_b_reg      <= hard_post_b;
+    channel_hard_a_reg   <= chk_rd_hard_a;
+    channel_hard_b_reg   <= chk_rd_hard_b;
+    hard_post_late_a_reg <= hard_post_a_reg;
+    hard_post_late_b_reg <= hard_post_b_reg;
   end
 
   wire [LIFT-1:0] aligned_a;
@@ -295,8 +307,8 @@ module nyk_dec_check #(
       .SPLIT   (LIFT_W)
   ) u_align_a (
       .clk     (clk),
-      .amount  (align_a_reg[3]),
-      .data_in (hard_post_a),
+      .amount  (align_a_reg[4]),
+      .data_in (hard_post_a_reg),
       .data_out(aligned_a)
   );
 
@@ -307,8 +319,8 @@ module nyk_dec_check #(
       .SPLIT   (LIFT_W)
   ) u_align_b (
       .clk     (clk),
-      .amount  (align_b_reg[3]),
-      .data_in (hard_post_b),
+      .amount  (align_b_reg[4]),
+      .data_in (hard_post_b_reg),
       .data_out(aligned_b)
   );
 
@@ -319,8 +331,8 @@ module nyk_dec_check #(
       .SPLIT   (LIFT_W)
   ) u_channel_a (
       .clk     (clk),
-      .amount  (stored_a_reg[3]),
-      .data_in (chk_rd_hard_a),
+      .amount  (stored_a_reg[4]),
+      .data_in (channel_hard_a_reg),
       .data_out(channel_a)
   );
 
@@ -331,35 +343,35 @@ module nyk_dec_check #(
       .SPLIT   (LIFT_W)
   ) u_channel_b (
       .clk     (clk),
-      .amount  (stored_b_reg[3]),
-      .data_in (chk_rd_hard_b),
+      .amount  (stored_b_reg[4]),
+      .data_in (channel_hard_b_reg),
       .data_out(channel_b)
   );
 
-  // STAGE 4: SYNDROME AND GROUP COUNTS
+  // STAGE 5: SYNDROME AND GROUP COUNTS
   reg [LIFT-1:0] syndrome_reg;
   reg uncorrectable_reg;
-  wire [LIFT-1:0] syndrome_next = (first_reg[4] ? {LIFT{1'b0}} : syndrome_reg) ^
-      (aligned_a & {LIFT{used_a_reg[4]}}) ^ (aligned_b & {LIFT{used_b_reg[4]}});
+  wire [LIFT-1:0] syndrome_next = (first_reg[5] ? {LIFT{1'b0}} : syndrome_reg) ^
+      (aligned_a & {LIFT{used_a_reg[5]}}) ^ (aligned_b & {LIFT{used_b_reg[5]}});
   wire [2*LIFT-1:0] flipped = {
-    (hard_post_b_reg ^ channel_b) & {LIFT{count_b_reg[4]}},
-    (hard_post_a_reg ^ channel_a) & {LIFT{count_a_reg[4]}}
+    (hard_post_late_b_reg ^ channel_b) & {LIFT{count_b_reg[5]}},
+    (hard_post_late_a_reg ^ channel_a) & {LIFT{count_a_reg[5]}}
   };
 
   reg [GROUPS*GROUP_COUNT_W-1:0] group_count_reg;
 
   always @(posedge clk) begin
-    if (valid_reg[4]) syndrome_reg <= syndrome_next;
+    if (valid_reg[5]) syndrome_reg <= syndrome_next;
     for (k = 0; k < GROUPS; k = k + 1)
     group_count_reg[k*GROUP_COUNT_W+:GROUP_COUNT_W] <= popcount64(flipped[k*GROUP_W+:GROUP_W]);
   end
 
   always @(posedge clk) begin
     if (rst || check_start) uncorrectable_reg <= 1'b0;
-    else if (valid_reg[4] && row_end_reg[4] && (|syndrome_next)) uncorrectable_reg <= 1'b1;
+    else if (valid_reg[5] && row_end_reg[5] && (|syndrome_next)) uncorrectable_reg <= 1'b1;
   end
 
-  // STAGE 5: TOTAL
+  // STAGE 6: TOTAL
   reg [COUNT_W-1:0] corrected_reg;
   reg [COUNT_W-1:0] corrected_next;
 
@@ -372,7 +384,7 @@ module nyk_dec_check #(
 
   always @(posedge clk) begin
     if (rst || check_start) corrected_reg <= {COUNT_W{1'b0}};
-    else if (valid_reg[5]) corrected_reg <= corrected_next;
+    else if (valid_reg[6]) corrected_reg <= corrected_next;
   end
 
   // RESULT
@@ -389,7 +401,7 @@ module nyk_dec_check #(
     if (rst) begin
       check_done <= 1'b0;
     end else begin
-      check_done <= valid_reg[5] & last_reg[5];
+      check_done <= valid_reg[6] & last_reg[6];
     end
     check_done_buffer   <= buffer_reg;
     check_uncorrectable <= uncorrectable_reg;
