@@ -355,6 +355,12 @@ next ``fill_start``, so four buffers suffice.
 One read port reads a word of bank A and a word of bank B of one buffer. The
 data arrive ``NYK_BUF_RD_LAT`` (2) cycles after the request.
 
+Each of the two write lanes gives its control (valid, buffer, enables and
+words) one cycle ahead of its posteriors. ``nyk_buf`` registers the control
+and the write lands at the end of the cycle that carries the posteriors, so
+the write muxes of the 8Z-bit words are steered from flops of ``nyk_buf``
+and not from the decoder across the unit border.
+
 .. list-table::
    :header-rows: 1
 
@@ -397,7 +403,7 @@ data arrive ``NYK_BUF_RD_LAT`` (2) cycles after the request.
    * - ``dec_wr_post_a`` / ``dec_wr_post_b``
      - dec to buf
      - 2 x 8Z
-     - Posteriors of each lane
+     - Posteriors of each lane, one cycle after the lane's control
 
 ``nyk_buf`` and the check engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -522,18 +522,41 @@ module nyk_buf #(
   ) & decode_mask;
   wire [BUFFERS-1:0] chk_read = {BUFFERS{chk_rd_valid}} & check_mask;
   wire [BUFFERS-1:0] out_read = {BUFFERS{out_rd_valid}} & release_mask;
-  reg [BUFFERS*LANES-1:0] lane_write_a;
-  reg [BUFFERS*LANES-1:0] lane_write_b;
+
+  // DECODER WRITE CONTROL
+  // The decoder lanes give their write control one cycle ahead of the data.
+  // It is registered here, so that the write muxes of the posterior words are
+  // steered from flops of this unit and not from across the border.
+  reg [BUFFERS*LANES-1:0] lane_write_a_next;
+  reg [BUFFERS*LANES-1:0] lane_write_b_next;
+  reg [BUFFERS*LANES-1:0] lane_write_a_reg;
+  reg [BUFFERS*LANES-1:0] lane_write_b_reg;
+  reg [LANES*WORD_W-1:0] lane_word_a_reg;
+  reg [LANES*WORD_W-1:0] lane_word_b_reg;
+  wire [BUFFERS*LANES-1:0] lane_write_a = lane_write_a_reg & {(BUFFERS * LANES) {~rst}};
+  wire [BUFFERS*LANES-1:0] lane_write_b = lane_write_b_reg & {(BUFFERS * LANES) {~rst}};
 
   always @(*) begin
     for (b = 0; b < BUFFERS; b = b + 1) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        lane_write_a[b*LANES+lane] = dec_wr_valid[lane] & dec_wr_enable_a[lane] & ~rst &
+        lane_write_a_next[b*LANES+lane] = dec_wr_valid[lane] & dec_wr_enable_a[lane] &
             decode_mask[b] & (dec_wr_buffer[lane*ID_W+:ID_W] == b[ID_W-1:0]);
-        lane_write_b[b*LANES+lane] = dec_wr_valid[lane] & dec_wr_enable_b[lane] & ~rst &
+        lane_write_b_next[b*LANES+lane] = dec_wr_valid[lane] & dec_wr_enable_b[lane] &
             decode_mask[b] & (dec_wr_buffer[lane*ID_W+:ID_W] == b[ID_W-1:0]);
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lane_write_a_reg <= {(BUFFERS * LANES) {1'b0}};
+      lane_write_b_reg <= {(BUFFERS * LANES) {1'b0}};
+    end else begin
+      lane_write_a_reg <= lane_write_a_next;
+      lane_write_b_reg <= lane_write_b_next;
+    end
+    lane_word_a_reg <= dec_wr_word_a;
+    lane_word_b_reg <= dec_wr_word_b;
   end
 
   // FRAME STORES
@@ -564,8 +587,8 @@ module nyk_buf #(
           .sync_hard   (sync_hard),
           .lane_write_a(lane_write_a[g*LANES+:LANES]),
           .lane_write_b(lane_write_b[g*LANES+:LANES]),
-          .lane_word_a (dec_wr_word_a),
-          .lane_word_b (dec_wr_word_b),
+          .lane_word_a (lane_word_a_reg),
+          .lane_word_b (lane_word_b_reg),
           .lane_post_a (dec_wr_post_a),
           .lane_post_b (dec_wr_post_b),
           .read_a      (read_a),

@@ -42,15 +42,15 @@ module nyk_dec_lane #(
     input wire [     ENTRY_W-1:0] result_entry,
     input wire [WBMSG_W*LIFT-1:0] result_wb_message,
 
-    // POSTERIOR WRITE
-    output reg                        wr_valid,
-    output reg [   `NYK_BUF_ID_W-1:0] wr_buffer,
-    output reg                        wr_enable_a,
-    output reg                        wr_enable_b,
-    output reg [     `NYK_WORD_W-1:0] wr_word_a,
-    output reg [     `NYK_WORD_W-1:0] wr_word_b,
-    output reg [`NYK_POST_W*LIFT-1:0] wr_post_a,
-    output reg [`NYK_POST_W*LIFT-1:0] wr_post_b,
+    // POSTERIOR WRITE (control one cycle ahead of the data)
+    output wire                        wr_valid,
+    output wire [   `NYK_BUF_ID_W-1:0] wr_buffer,
+    output wire                        wr_enable_a,
+    output wire                        wr_enable_b,
+    output wire [     `NYK_WORD_W-1:0] wr_word_a,
+    output wire [     `NYK_WORD_W-1:0] wr_word_b,
+    output reg  [`NYK_POST_W*LIFT-1:0] wr_post_a,
+    output reg  [`NYK_POST_W*LIFT-1:0] wr_post_b,
 
     // COMMIT (one cycle ahead of the write)
     output wire                     commit_valid,
@@ -449,6 +449,16 @@ module nyk_dec_lane #(
   assign commit_shift_a = wb2_shift_a_reg;
   assign commit_shift_b = wb2_shift_b_reg;
 
+  // The write control leaves from this stage and the data from the next. The
+  // buffer registers the control on its own side, so that its write muxes are
+  // steered from its own flops and the write still lands with the data.
+  assign wr_valid = write_effective;
+  assign wr_buffer = wb2_buffer_reg;
+  assign wr_enable_a = write_effective & wb2_used_a_reg;
+  assign wr_enable_b = write_effective & wb2_used_b_reg;
+  assign wr_word_a = wb2_word_a_reg;
+  assign wr_word_b = wb2_word_b_reg;
+
   reg            wb3_valid_reg;
   reg            wb3_write_reg;
   reg            wb3_first_reg;
@@ -459,22 +469,12 @@ module nyk_dec_lane #(
   reg            wb3_used_b_reg;
   reg [LIFT-1:0] wb3_hard_old_a_reg;
   reg [LIFT-1:0] wb3_hard_old_b_reg;
+  reg [ID_W-1:0] wb3_buffer_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
-      wr_valid      <= 1'b0;
-      wr_enable_a   <= 1'b0;
-      wr_enable_b   <= 1'b0;
-      wb3_valid_reg <= 1'b0;
-    end else begin
-      wr_valid      <= write_effective;
-      wr_enable_a   <= write_effective & wb2_used_a_reg;
-      wr_enable_b   <= write_effective & wb2_used_b_reg;
-      wb3_valid_reg <= wb2_valid_reg;
-    end
-    wr_buffer          <= wb2_buffer_reg;
-    wr_word_a          <= wb2_word_a_reg;
-    wr_word_b          <= wb2_word_b_reg;
+    if (rst) wb3_valid_reg <= 1'b0;
+    else wb3_valid_reg <= wb2_valid_reg;
+    wb3_buffer_reg     <= wb2_buffer_reg;
     wr_post_a          <= post_a_next;
     wr_post_b          <= post_b_next;
     wb3_write_reg      <= write_effective;
@@ -525,7 +525,7 @@ module nyk_dec_lane #(
   always @(posedge clk) begin
     if (rst) row_end_valid <= 1'b0;
     else row_end_valid <= wb3_valid_reg & wb3_row_end_reg;
-    row_end_buffer            <= wr_buffer;
+    row_end_buffer            <= wb3_buffer_reg;
     row_end_first_row         <= wb3_first_row_reg;
     row_end_last_of_iteration <= wb3_last_reg;
     row_end_squashed          <= !wb3_write_reg;

@@ -43,9 +43,24 @@ module nyk_dec_checker (
   // OUTSTANDING WRITES
   // A word read for a row owes a write-back until that write lands. Rows that
   // are squashed never write, so the debt of a frame is dropped when it ends.
+  // The write control comes one cycle ahead of the data, and a write lands
+  // with its data.
   logic [BUFFERS*WORDS-1:0] owed_a;
   logic [BUFFERS*WORDS-1:0] owed_b;
   logic [      BUFFERS-1:0] decoding;
+  logic [              1:0] land_a;
+  logic [              1:0] land_b;
+  logic [       2*ID_W-1:0] land_buffer;
+  logic [     2*WORD_W-1:0] land_word_a;
+  logic [     2*WORD_W-1:0] land_word_b;
+
+  always_ff @(posedge clk) begin
+    land_a      <= rst ? 2'b00 : dec_wr_valid & dec_wr_enable_a;
+    land_b      <= rst ? 2'b00 : dec_wr_valid & dec_wr_enable_b;
+    land_buffer <= dec_wr_buffer;
+    land_word_a <= dec_wr_word_a;
+    land_word_b <= dec_wr_word_b;
+  end
 
   function automatic int word_index(input logic [ID_W-1:0] buffer, input logic [WORD_W-1:0] word);
     return int'(buffer) * WORDS + int'(word);
@@ -60,13 +75,13 @@ module nyk_dec_checker (
       if (dec_rd_valid && issue_used_a) owed_a[word_index(dec_rd_buffer, dec_rd_word_a)] <= 1'b1;
       if (dec_rd_valid && issue_used_b) owed_b[word_index(dec_rd_buffer, dec_rd_word_b)] <= 1'b1;
       for (int lane = 0; lane < 2; lane++) begin
-        if (dec_wr_valid[lane] && dec_wr_enable_a[lane])
+        if (land_a[lane])
           owed_a[word_index(
-              dec_wr_buffer[lane*ID_W+:ID_W], dec_wr_word_a[lane*WORD_W+:WORD_W]
+              land_buffer[lane*ID_W+:ID_W], land_word_a[lane*WORD_W+:WORD_W]
           )] <= 1'b0;
-        if (dec_wr_valid[lane] && dec_wr_enable_b[lane])
+        if (land_b[lane])
           owed_b[word_index(
-              dec_wr_buffer[lane*ID_W+:ID_W], dec_wr_word_b[lane*WORD_W+:WORD_W]
+              land_buffer[lane*ID_W+:ID_W], land_word_b[lane*WORD_W+:WORD_W]
           )] <= 1'b0;
       end
       for (int b = 0; b < BUFFERS; b++) begin

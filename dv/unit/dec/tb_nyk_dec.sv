@@ -181,6 +181,23 @@ module tb_nyk_dec #(
   int next_frame;
   int frames_checked;
 
+  // WRITE CONTROL, ONE CYCLE AHEAD OF THE DATA
+  logic [1:0] land_valid;
+  logic [3:0] land_buffer;
+  logic [1:0] land_enable_a;
+  logic [1:0] land_enable_b;
+  logic [9:0] land_word_a;
+  logic [9:0] land_word_b;
+
+  always @(posedge clk) begin
+    land_valid    <= rst ? 2'b00 : dec_wr_valid;
+    land_buffer   <= dec_wr_buffer;
+    land_enable_a <= dec_wr_enable_a;
+    land_enable_b <= dec_wr_enable_b;
+    land_word_a   <= dec_wr_word_a;
+    land_word_b   <= dec_wr_word_b;
+  end
+
   // WRITE-BACK MESSAGE TAKEN FROM THE CHECK-NODE RESULT
   // A row whose first write-back pair is one cycle behind its merge takes its
   // message from the result register, because the queue read still returns
@@ -336,6 +353,7 @@ module tb_nyk_dec #(
                       now + 1 < reset_start + reset_cycles);
 
       // DECODER READS AND WRITES OF THE ENDING CYCLE
+      // A write lands with the data of this cycle and the control of the last.
       if (traffic_rst) begin
         for (int b = 0; b < BUFFERS; b++) buffer_state[b] = FREE;
         for (int s = 0; s < SLOTS; s++) slot_busy[s] = 1'b0;
@@ -350,35 +368,35 @@ module tb_nyk_dec #(
         dec_stage_a <= random_post();
         dec_stage_b <= random_post();
       end
-      if (!traffic_rst && dec_wr_valid[0] && dec_wr_valid[1] && dec_wr_buffer[1:0] == dec_wr_buffer[3:2])
+      if (!traffic_rst && land_valid[0] && land_valid[1] && land_buffer[1:0] == land_buffer[3:2])
         fail("both write lanes on one buffer");
       for (int lane = 0; lane < 2; lane++) begin
-        if (!traffic_rst && dec_wr_valid[lane]) begin
-          buffer = int'(dec_wr_buffer[2*lane+:2]);
+        if (!traffic_rst && land_valid[lane]) begin
+          buffer = int'(land_buffer[2*lane+:2]);
           if (!in_state(buffer, DECODE))
             fail($sformatf("decoder write lane %0d to buffer %0d outside DECODE", lane, buffer));
           for (int i = 0; i < LIFT; i++) begin
-            if (dec_wr_enable_a[lane] && dec_wr_post_a[POST_W*lane+8*i+:8] == 8'h80)
+            if (land_enable_a[lane] && dec_wr_post_a[POST_W*lane+8*i+:8] == 8'h80)
               fail("posterior -128 written");
-            if (dec_wr_enable_b[lane] && dec_wr_post_b[POST_W*lane+8*i+:8] == 8'h80)
+            if (land_enable_b[lane] && dec_wr_post_b[POST_W*lane+8*i+:8] == 8'h80)
               fail("posterior -128 written");
           end
-          if (dec_wr_enable_a[lane]) begin
-            if (int'(dec_wr_word_a[5*lane+:5]) >= WORDS) fail("write word out of range");
-            if (dec_rd_valid && dec_rd_buffer == 2'(buffer) && dec_rd_word_a == dec_wr_word_a[5*lane+:5])
+          if (land_enable_a[lane]) begin
+            if (int'(land_word_a[5*lane+:5]) >= WORDS) fail("write word out of range");
+            if (dec_rd_valid && dec_rd_buffer == 2'(buffer) && dec_rd_word_a == land_word_a[5*lane+:5])
               fail($sformatf("bank A word %0d of buffer %0d read and written in one cycle",
                              dec_rd_word_a, buffer));
-            post_mem[buffer][0][dec_wr_word_a[5*lane+:5]] <= dec_wr_post_a[POST_W*lane+:POST_W];
-            $fwrite(result_file, "write %0d %0d 0 %0d %h\n", now, buffer, dec_wr_word_a[5*lane+:5],
+            post_mem[buffer][0][land_word_a[5*lane+:5]] <= dec_wr_post_a[POST_W*lane+:POST_W];
+            $fwrite(result_file, "write %0d %0d 0 %0d %h\n", now, buffer, land_word_a[5*lane+:5],
                     dec_wr_post_a[POST_W*lane+:POST_W]);
           end
-          if (dec_wr_enable_b[lane]) begin
-            if (int'(dec_wr_word_b[5*lane+:5]) >= WORDS) fail("write word out of range");
-            if (dec_rd_valid && dec_rd_buffer == 2'(buffer) && dec_rd_word_b == dec_wr_word_b[5*lane+:5])
+          if (land_enable_b[lane]) begin
+            if (int'(land_word_b[5*lane+:5]) >= WORDS) fail("write word out of range");
+            if (dec_rd_valid && dec_rd_buffer == 2'(buffer) && dec_rd_word_b == land_word_b[5*lane+:5])
               fail($sformatf("bank B word %0d of buffer %0d read and written in one cycle",
                              dec_rd_word_b, buffer));
-            post_mem[buffer][1][dec_wr_word_b[5*lane+:5]] <= dec_wr_post_b[POST_W*lane+:POST_W];
-            $fwrite(result_file, "write %0d %0d 1 %0d %h\n", now, buffer, dec_wr_word_b[5*lane+:5],
+            post_mem[buffer][1][land_word_b[5*lane+:5]] <= dec_wr_post_b[POST_W*lane+:POST_W];
+            $fwrite(result_file, "write %0d %0d 1 %0d %h\n", now, buffer, land_word_b[5*lane+:5],
                     dec_wr_post_b[POST_W*lane+:POST_W]);
           end
         end
