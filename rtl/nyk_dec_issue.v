@@ -429,9 +429,16 @@ module nyk_dec_issue #(
             )] <= 1'b0;
         end
       end
-      if (go) begin
-        if (cand_used_a_reg[select]) pending_reg[pending_index(select, sel_column_a)] <= 1'b1;
-        if (cand_used_b_reg[select]) pending_reg[pending_index(select, sel_column_b)] <= 1'b1;
+
+      // The bit to set comes from each frame's own candidate registers, so that
+      // only the late issue decision gates it and no index sum follows it.
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (go && select == b[ID_W-1:0]) begin
+          if (cand_used_a_reg[b])
+            pending_reg[pending_index(b[ID_W-1:0], cand_column_a_reg[b*COL_W+:COL_W])] <= 1'b1;
+          if (cand_used_b_reg[b])
+            pending_reg[pending_index(b[ID_W-1:0], cand_column_b_reg[b*COL_W+:COL_W])] <= 1'b1;
+        end
       end
       for (b = 0; b < BUFFERS; b = b + 1) begin
         if (decode_start[b]) begin
