@@ -246,6 +246,55 @@ path just up to the period when it times the unit alone, and timing the
 whole design adds 20 to 60 ps to the deep ones, so further RTL cuts alone
 are unlikely to close it.
 
+Buffer and decoder borders
+--------------------------
+
+The border paths of ``nyk_buf`` and ``nyk_dec`` now end in registers on the
+consuming side, and neither costs a decoder schedule cycle:
+
+* The check engine registers the hard decisions of ``chk_rd_post`` and the
+  channel bits of ``chk_rd_hard`` ahead of its shifters. A check takes one
+  cycle more, at most 60 of the 64 cycles it is given.
+* The decoder lanes give their write control one cycle ahead of the
+  posteriors, and ``nyk_buf`` registers it, so the write muxes are steered
+  from flops of ``nyk_buf``. The first write-back of a row still lands 7
+  cycles after the row's last issue.
+
+In the ``make synth`` run that followed, neither border was among the worst
+paths of its unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Worst path
+   * - ``nyk_buf``
+     - -15.4
+     - port border ``out_rd_post`` (``u_read.out_post_reg``), which drives
+       ``nyk_out``
+   * - ``nyk_dec``
+     - -13.0
+     - port border ``check_uncorrectable``. Inside the unit -3.0
+       (``g_lane[0].u_lane.wb2_pair_reg`` to ``wr_post_a``), a write-back
+       path whose logic did not change and which had +30.2 in the second
+       run
+   * - ``nyk_est``, ``nyk_csr``, ``nyk_sync``, ``nyk_out``, ``nyk_enc``
+     - +0.9, +4.8, +1.9, +4.8, +15.2
+     - as in the second run
+   * - Top (``nyk_fec``)
+     - -66
+     - ``u_dec.u_issue.cand_column_a_reg`` to ``u_issue.pending_reg``
+
+The top has 459,484 cells, 87,740 registers and 168,128 um2. Its worst path
+ran from the issue pick through the selected column and the index sum into
+the scoreboard. After that run the scoreboard was changed to set its bits
+from each frame's own candidate column, gated by the issue decision alone.
+With the issue stage synthesized on its own, its latest path into
+``pending_reg`` went from +58 ps to +147 ps by the estimate. The whole design
+has not been synthesized again since, so the top figure above is not yet
+updated.
+
 What is left out
 ----------------
 
