@@ -291,9 +291,11 @@ ran from the issue pick through the selected column and the index sum into
 the scoreboard. After that run the scoreboard was changed to set its bits
 from each frame's own candidate column, gated by the issue decision alone.
 With the issue stage synthesized on its own, its latest path into
-``pending_reg`` went from +58 ps to +147 ps by the estimate. The whole design
-has not been synthesized again since, so the top figure above is not yet
-updated.
+``pending_reg`` went from +58 ps to +147 ps by the estimate. ``nyk_out`` was
+then changed like the check engine. It registers the hard decisions of
+``out_rd_post`` ahead of its rotation and starts its reads one cycle earlier,
+so its beats leave at the same cycle as before. The whole design has not been
+synthesized again since, so the figures above are not yet updated.
 
 What is left out
 ----------------

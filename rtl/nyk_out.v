@@ -78,9 +78,10 @@ module nyk_out #(
   localparam [BEAT_W-1:0] LAST_BEAT = FRAME_BEATS[BEAT_W-1:0] - 1'b1;
 
   // Release start delayed by one to six cycles. Reads of a streamed frame
-  // start three cycles after release_start and beats leave eight after it.
+  // start two cycles after release_start and beats leave eight after it.
   localparam START_LINE = `NYK_OUT_PIPE - 2;
-  localparam REQUEST_TAP = 1;
+  localparam REQUEST_TAP = 0;
+  localparam DATA_LAT = `NYK_BUF_RD_LAT + 1;  // request to registered hard decisions
   localparam BEAT_TAP = START_LINE - 1;
 
   integer                      i;
@@ -161,35 +162,42 @@ module nyk_out #(
 
   // READ PIPELINE
   // The rotation is looked up with the request and travels with it until
-  // the data returns NYK_BUF_RD_LAT cycles later.
-  reg [`NYK_BUF_RD_LAT-1:0] read_valid_reg;
-  reg [          ROT_W-1:0] read_shift_reg [0:`NYK_BUF_RD_LAT-1];
+  // the hard decisions of the data are registered.
+  reg [DATA_LAT-1:0] read_valid_reg;
+  reg [   ROT_W-1:0] read_shift_reg [0:DATA_LAT-1];
 
   always @(posedge clk) begin
     if (rst) begin
-      read_valid_reg <= {`NYK_BUF_RD_LAT{1'b0}};
+      read_valid_reg <= {DATA_LAT{1'b0}};
     end else begin
-      read_valid_reg <= {read_valid_reg[`NYK_BUF_RD_LAT-2:0], request_issue};
+      read_valid_reg <= {read_valid_reg[DATA_LAT-2:0], request_issue};
     end
   end
 
   always @(posedge clk) begin
     read_shift_reg[0] <= rot_shift[ROT_W-1:0];
-    for (i = 1; i < `NYK_BUF_RD_LAT; i = i + 1) begin
+    for (i = 1; i < DATA_LAT; i = i + 1) begin
       read_shift_reg[i] <= read_shift_reg[i-1];
     end
   end
 
-  wire [ROT_W-1:0] data_shift = read_shift_reg[`NYK_BUF_RD_LAT-1];
-  wire             data_valid = read_valid_reg[`NYK_BUF_RD_LAT-1];
+  wire [ROT_W-1:0] data_shift = read_shift_reg[DATA_LAT-1];
+  wire             data_valid = read_valid_reg[DATA_LAT-1];
 
   // HARD DECISIONS
+  // They are registered before the rotation, because the buffer drives the
+  // read data from across the unit border.
   reg  [ LIFT-1:0] data_hard;
+  reg  [ LIFT-1:0] data_hard_reg;
 
   always @(*) begin
     for (i = 0; i < LIFT; i = i + 1) begin
       data_hard[i] = out_rd_post[i*POST_W+POST_W-1] | (out_rd_post[i*POST_W+:POST_W] == {POST_W{1'b0}});
     end
+  end
+
+  always @(posedge clk) begin
+    data_hard_reg <= data_hard;
   end
 
   // ROTATION BACK TO NATURAL ORDER
@@ -202,7 +210,7 @@ module nyk_out #(
   reg             rotate_valid_reg;
 
   always @(*) begin
-    rotate_low = data_hard;
+    rotate_low = data_hard_reg;
     for (i = 0; i < ROT_SPLIT; i = i + 1) begin
       if (data_shift[i]) rotate_low = (rotate_low << (1 << i)) | (rotate_low >> (LIFT - (1 << i)));
     end
@@ -235,7 +243,7 @@ module nyk_out #(
   generate
     if (PREFETCH) begin : g_prefetch
       // Column of each word in the read pipeline, up to the frame register
-      localparam COLUMN_LINE = `NYK_BUF_RD_LAT + 1;
+      localparam COLUMN_LINE = DATA_LAT + 1;
       reg     [COLUMN_LINE*COL_W-1:0] column_line_reg;
       reg     [   INFO_COLS*LIFT-1:0] frame_reg;
       reg     [           INFO_W-1:0] frame_beat;
