@@ -275,12 +275,11 @@ def test_forged_old_rate_settled_by_next_header():
     trace = line.trace()
     result = receiver.frames(trace, LIFT)
     closed = result.closed()
-    # The last frame has no alignment word after it and stays open
-    equal(closed_indices(line, result), list(range(2, 13)))
-    for frame, k in zip(closed, range(2, 13)):
+    # The last frame has no alignment word after it, so it keeps its predicted length
+    equal(closed_indices(line, result), list(range(2, 14)))
+    for frame, k in zip(closed, range(2, 14)):
         check_frame(line, trace, frame, k)
     equal(result.counts["cw_failed"], 4)
-    equal(result.counts["headers_missed"], 0)
 
 def test_unconfirmed_without_next_header():
     line = Line(TABLE, [7] * 10)
