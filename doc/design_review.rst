@@ -3,10 +3,13 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and read only the requirements and the plan. A second review of the plan
-added cases R2-1 to R2-6, and the protocol models added MC-1 and MC-2. Each row gives the failing case, its severity, the
-fix taken into the specification or the design note, and the test or run that
-covers it. A cell reading "open" means the covering test has not been built
-yet, and the known-issues list of the README carries it.
+added cases R2-1 to R2-6, and the protocol models added MC-1 and MC-2. A
+review of the landed RTL, its tests and its timing added the CR cases, and
+the work on them added the cases found on the way. Each row gives the
+failing case, its severity, the fix taken into the specification or the
+design note, and the test or run that covers it. A cell reading "open" means
+the covering test has not been built yet, and the known-issues list of the
+README carries it.
 
 .. list-table::
    :header-rows: 1
@@ -27,9 +30,11 @@ yet, and the known-issues list of the README carries it.
        write at most 9 cycles, and a cycle-level schedule model that must
        close the budget at every rate.
      - ``schedule_budget`` (schedule model), ``dec_step``,
-       ``top_step_z256`` (steady 2/3 and a step to 6/7 at Z = 256, every
-       frame at eight iterations), ``top_early_behind``. Top-level runs at
-       the other rates with every frame at eight iterations: open
+       ``top_step_z256``, ``top_early_behind``, and at Z = 256 with every
+       frame at eight iterations ``top_thru_down_z256``,
+       ``top_thru_up_z256`` (every rate held in turn), ``top_thru_jump_z256``
+       and ``top_thru_three_z256``, each frame's decode slack checked
+       against the schedule model
    * - DR-02
      - With one write-back path a short extension group of one frame queues
        behind a long core row of another, and an e = 1 frame misses its
@@ -37,7 +42,9 @@ yet, and the known-issues list of the README carries it.
      - medium
      - Two write lanes, each with its own Q store, included in the schedule
        model.
-     - ``schedule_budget`` (rate-change sequences)
+     - ``schedule_budget`` (rate-change sequences), ``top_thru_*`` (the
+       RTL's slack of every frame at least the schedule model's for the same
+       traffic)
    * - DR-03
      - A first-come check engine lets an early-stopping younger frame delay
        the check of an older frame past its output start.
@@ -61,16 +68,20 @@ yet, and the known-issues list of the README carries it.
        tracked scale) and the tracked scale, which the moment statistics
        drive through a tracker (``doc/estimator.rst``).
      - ``est_*`` unit tests (bit-exact with the model), ``make accuracy``
-       (worst error 0.25 dB over the grid)
+       (worst error 0.25 dB over the grid), estimates bit-exact with the
+       model in every top-level test, ``top_loop_z256``
    * - DR-06
      - Fill frames (the all-zero codeword) bias the estimator, and a dead
        subcarrier decodes to a clean all-zero frame.
      - high
      - Frame-synchronous scrambler after the header, a zero posterior
        decides 1, one odd-degree core row so the all-ones word is no
-       codeword.
-     - ``model_code_check``, ``top_zero_sat``; the idle-source estimate
-       (``estimator_idle_source``) still misses at 7 dB and is listed
+       codeword. Fill frames carry the x^23 + x^18 + 1 fill sequence, which
+       runs on from one fill frame to the next.
+     - ``model_code_check``, ``top_zero_sat``, ``top_thru_zero_sat_z256``,
+       ``estimator_idle_source``, ``enc_fill_model``, ``top_idle_z256``,
+       ``top_idle_7db_z256``, ``top_idle_14db_z256``,
+       ``top_idle_loopback``, ``fw_fill_sequence``
    * - DR-07
      - A fill frame whose control word fails is taken as data and delivered
        as zeros.
@@ -85,7 +96,8 @@ yet, and the known-issues list of the README carries it.
      - CRC-16 with initial value 0xFFFF and final XOR 0x5A5A, so the
        all-zero and all-one words fail. A new request also needs three
        consecutive accepted words.
-     - ``model_header``, ``top_zero_sat``
+     - ``model_header``, ``top_zero_sat``, ``top_loop_*`` (the far end's
+       three-word filter)
    * - DR-09
      - The four announcements and the new frame's own header are all lost,
        so the receiver uses the wrong length and loses about eight frames.
@@ -93,7 +105,8 @@ yet, and the known-issues list of the README carries it.
      - An unconfirmed frame ends at the first of the nine lengths after
        which an alignment word is found.
      - ``receiver_model``, ``sync_announce``, ``sync_announce_lost``,
-       ``sync_announce_lost_z256``, ``top_announce_lost``
+       ``sync_announce_lost_z256``, ``top_announce_lost``,
+       ``top_thru_announce_z256``
    * - DR-10
      - The deadline path set the flag regardless of the syndrome.
      - medium
@@ -106,14 +119,17 @@ yet, and the known-issues list of the README carries it.
      - The encoder discards a partial frame that ends in an early tlast and
        resynchronises on tlast, counting a framing error.
      - ``enc_unit_z32``, ``enc_unit_z256`` (reset in mid-frame, early and
-       missing tlast), ``top_framing``, ``top_reset``
+       missing tlast), ``top_framing``, ``top_reset``,
+       ``fw_reset_traffic`` (resets of 1, 5, 17 and 2 cycles with both
+       inputs in mid-frame and frames in decode)
    * - DR-12
      - Reset values of zero select 6/7 and zero thresholds.
      - medium
      - Reset transmits at 2/3 in follow mode with calibrated thresholds, and
        writes of a rate above 8 are refused.
      - ``top_reset`` (defaults after a reset in mid-traffic), ``csr_unit``
-       (reset values, SLVERR for a rate above 8)
+       (reset values, SLVERR for a rate above 8), ``fw_reset_idle``,
+       ``fw_reset_traffic``, ``fw_policy``
    * - R2-1
      - At 10 dB a false CRC pass happens one to four times a second, and a
        wrong CURRENT cuts a 2/3 frame short or a wrong REQUEST steps the far
@@ -122,7 +138,8 @@ yet, and the known-issues list of the README carries it.
      - A frame whose control word carries an unexpected CURRENT is
        unconfirmed and its length is decided by the next alignment word. A
        new peer request needs three consecutive accepted words.
-     - ``receiver_model``, ``sync_false_pass``, ``sync_false_pass_z256``
+     - ``receiver_model``, ``sync_false_pass``, ``sync_false_pass_z256``,
+       ``top_loop_*``
    * - R2-2
      - Column rotations kept per decode slot are overwritten by the next
        frame before the final check and the output of the first.
@@ -167,13 +184,94 @@ yet, and the known-issues list of the README carries it.
        falsely passes with the old CURRENT, the frame is confirmed at the
        wrong length.
      - low
-     - None yet. Checking confirmed frames against the next alignment word
-       would close it.
-     - open, listed in the README
+     - In LOCKED a confirmed frame ends at N(CURRENT) only when a good
+       alignment word follows there. Otherwise the first of the nine lengths
+       with a good word settles it, with a second buffer from the first
+       shorter good word or from N(CURRENT), and its word stays accepted.
+     - ``murphi_rate_signaling`` (make model), ``model_receiver``,
+       ``sync_forged_shorter``, ``sync_forged_longer`` (both sizes),
+       ``top_mc1``, ``top_mc1_z256``
    * - MC-2
      - The buffer model found that a grant for the next frame in the same
        cycle as the abort of a losing second copy finds no free buffer.
      - medium
      - Sync aborts the losing copy before the next frame's start.
      - ``murphi_buffers`` (make model), ``sync_announce_z256``,
-       ``sync_unconfirmed_z256``
+       ``sync_unconfirmed_z256``, ``sync_late_copy``,
+       ``sync_late_copy_z256`` (checker rule ``a_abort_before_start``)
+   * - CR-1
+     - The estimator's per-frame products and sums missed 600 MHz by 17 ps,
+       and each cut moved the miss to its next product or sum.
+     - medium
+     - A sequenced datapath: running sums for the moments and one multiplier
+       that takes one Booth digit a cycle, so no step holds a multiply and
+       the widest add is 27 bits. The estimate lands 55 cycles after the
+       frame end, bit-exact as before.
+     - ``est_*`` unit tests, estimates in every top-level test,
+       ``make synth``
+   * - CR-2
+     - The unit-border flops of ``nyk_buf`` and ``nyk_dec`` drove 8Z-bit
+       buses and their write selects into logic that used most of the
+       cycle.
+     - medium
+     - The check engine and ``nyk_out`` register hard decisions at their
+       read ports, and the decoder sends its write control one cycle ahead
+       of the data, which ``nyk_buf`` registers. No schedule cycle moves.
+     - ``make synth``, ``dec_*`` unit tests, ``top_thru_*``
+   * - CR-3
+     - Reads of the RAM wrapper can pass the end of its 48, 24, 18 and 36
+       word arrays, giving X in simulation and any value in a netlist.
+     - medium
+     - A bound checker asserts that every enabled read and write address is
+       below the depth, and the elaboration check fails on any warning not
+       waived with a reason.
+     - ``nyk_ram_checker`` in every test, ``ram_bound_checker``,
+       ``make elab``
+   * - CR-4
+     - The decoder's write-back branch for a message that arrives one cycle
+       after its merge was never exercised. It is reached when two frames
+       share a write lane and a 10-pair row of one is followed by a 9-pair
+       row of the other.
+     - medium
+     - Kept, and driven by a directed test compared bit for bit with the
+       model.
+     - ``dec_late_message``, ``dec_late_message_z256``
+   * - CR-5
+     - The estimator's rule that ignores frame ends closer than 128 cycles
+       was never exercised.
+     - low
+     - The model holds the rule, and the unit bench takes its honoured
+       pulses from it.
+     - ``est_close_ends``, ``est_close_ends_z32``,
+       ``estimator_frame_end_spacing``, ``top_loop_snr``
+   * - CR-6
+     - The estimate, the recommender's choice and our REQUEST were not
+       compared with the model at the top level.
+     - medium
+     - The trace checker runs the estimator model on the LLR trace per
+       received frame and compares ESTIMATE, STATUS.OUR_REQUEST and the
+       REQUEST of our headers.
+     - every top-level test, ``top_loop_*``
+   * - CR-7
+     - A counter snapshot became readable one cycle after its write took
+       effect, so a read in cycle t + 2 saw the old snapshot.
+     - low
+     - The snapshot is taken in the write's own cycle.
+     - ``csr_unit``, ``csr_unit_seed2``, ``fw_counter_edge``
+   * - CR-8
+     - With every locked frame settled by the next alignment word, the
+       abort of a losing copy could be held one cycle behind a pending
+       column and meet the late start of the next frame.
+     - medium
+     - The late start is held five stages and the data delay is 11 cycles.
+     - ``sync_late_copy``, ``sync_late_copy_z256``
+   * - CR-9
+     - Checking every confirmed frame's end delays every close. At Z = 256
+       a frame closes 18 to 19 cycles after its stamp, and at smaller Z only
+       when the next burst's header arrives, so there a frame loses several
+       hundred cycles of decoding and can be stopped at R - 200.
+     - low
+     - Accepted at reduced Z, where the specification states it. The buffer
+       model's close delay was raised and still passes, and the rate tests
+       that need eight iterations run at Z = 256.
+     - ``murphi_buffers`` (make model), ``top_rate_*``, ``top_thru_*``
