@@ -16,17 +16,23 @@ The testbench models what sits around the block:
   inverse of the core parity block, so it does not lean on the dual-diagonal
   structure, and checks H.c = 0 at every rate before the run starts. It has
   its own rate policy with the four-frame countdown, a scripted request and
-  scripted fill frames. Its receiver records our ``m_code`` stream.
+  scripted fill frames. Its receiver records our ``m_code`` stream. In
+  follow mode it also reads REQUEST from our own headers, takes a new value
+  after three consecutive accepted words and changes its rate with the
+  four-frame countdown, which closes the rate loop through our estimator.
 * An AWGN channel with an SNR trajectory over the peer's frames and a 16QAM
   max-log demapper with a programmable scale error, giving 5-bit LLRs. Per
   frame it can also send all-zero LLRs, saturated LLRs of either sign,
   corrupted control words (the same payload bits flipped in both copies),
-  a corrupted alignment word (12 bits flipped) or a one-beat slip. In
+  a corrupted alignment word (12 bits flipped), a one-beat slip, or both
+  control-word copies replaced by a valid word naming the previous rate. In
   loopback mode the channel carries our own ``m_code`` back to ``s_llr``.
 * An ``s_info`` source with random gaps, idle windows and framing errors
   (early and missing tlast). The block applies the backpressure.
 * A firmware model on AXI4-Lite with random delays between the address,
-  data and response channels and a check of read data and responses.
+  data and response channels and a check of read data and responses. Case
+  files name registers through ``sw/nyk_fec_regs.h``, so a name the header
+  lacks fails the run, and accesses can be placed on an exact cycle.
 
 Each run writes its traces to its own folder under ``build/top``: every
 ``s_llr`` beat, every ``m_info`` beat, every ``m_code`` beat, every accepted
@@ -45,6 +51,10 @@ Checks in the simulation:
   stands in for it in Verilator.
 * AXI4-Lite responses are held until taken. ``m_info`` frames are unbroken,
   24Z/64 beats long, with one ``tuser`` per frame.
+* Every enabled read and write address of the RAM wrapper is below its
+  depth (``nyk_ram_checker``, bound in every top-level and unit run).
+* The bound unit checkers (ownership, scoreboard, slots, handshakes, the
+  abort of a losing copy before the next frame's start) run in every test.
 * Watchdogs fail the run when ``m_code_valid`` does not rise within 64 cycles
   of reset or stays low for a frame period, when ``s_info`` is refused for
   three frame periods, when an AXI4-Lite access is not answered within 256
@@ -60,28 +70,37 @@ Checks on the traces (``dv/scripts/check_top.py``):
   appear. A frame the model finds correctable must also carry exactly the
   data that was sent, and a zero or saturated frame that is delivered must
   be flagged.
-* Stopped frames. Below Z = 256 an unconfirmed frame (its length decided by
-  the next alignment word) may reach R - 200 before it finishes decoding and
-  is then stopped after a whole row. A delivered frame that differs from the
-  prediction is accepted as stopped only when the model marks it
-  unconfirmed, its ``tlast`` and rate are as predicted, it reports fewer
+* Latency. The release latency of every delivered frame is reported by
+  rate and must equal L(e).
+* Stopped frames. Below Z = 256 every locked frame is closed only when the
+  next burst's header arrives, so it may reach R - 200 before it finishes
+  decoding and is then stopped after a whole row. A delivered frame that
+  differs from the prediction is accepted as stopped only when its
+  ``tlast`` and rate are as predicted, it reports fewer
   iterations than predicted, and the state after some whole row of the
   layered schedule with exactly those complete iterations gives the
   delivered information bits and flag. Every other difference fails. Stopped
   frames are counted in FRAMES_STOPPED, and their delivered iterations and
   the corrected bits of the matching row states replace the prediction in
   ITERATIONS, CORRECTED_BITS and the summary. An unflagged stopped frame
-  must carry the data that was sent. A fill frame leaves no beat, so an
-  unconfirmed fill frame only widens the counter ranges, from the row
+  must carry the data that was sent. A fill frame leaves no beat, so a fill
+  frame below full size only widens the counter ranges, from the row
   states before its predicted last iteration up to the full decoding.
+* Decode slack. With the case option ``schedule_slack`` the frame buffer's
+  border signals (close, decode start and done, deadline, check start) are
+  traced, and each frame's decode completion before R - 200 is compared
+  with ``model/schedule.py`` run on the same stamps, rates and iterations.
+  The model's slack is a lower bound, so a frame whose RTL slack is below
+  it fails, as does a frame dropped, stopped or closed late.
 * Transmit. The ``m_code`` stream is cut into frames, each with an alignment
   word or its complement, two equal valid control words, N(e) beats in
   consecutive cycles and frame starts F(e) apart. After descrambling, H.c = 0
   at the frame's rate, computed from the table independently of the model.
   Data frames carry the accepted information frames in order (the framing
-  rules are applied to the ``s_info`` trace), fill frames carry zeros and
-  are only sent when no complete information frame has been waiting for more
-  than 64 cycles.
+  rules are applied to the ``s_info`` trace), fill frames carry the next
+  24Z bits of the fill sequence, whose state restarts at each reset and
+  holds through data frames, and they are only sent when no complete
+  information frame has been waiting for 200 cycles.
 * Rate policy. The first frame after reset is at rate 8. Countdowns run 3, 2,
   1, 0 with CURRENT and NEXT held, the frame after COUNTDOWN 0 takes NEXT,
   and the rate never changes otherwise. A frame outside a countdown
@@ -99,6 +118,22 @@ Checks on the traces (``dv/scripts/check_top.py``):
   or the line held within 64 cycles of the read (REQUEST and OUR_REQUEST
   only out of lock), and ``irq`` must stay low until the first enabled event
   and be high from 300 cycles after it.
+* Estimator. The estimator model runs on the LLR trace for every received
+  frame, with the lane classes and tables that the firmware wrote, and
+  every ESTIMATE read, every STATUS.OUR_REQUEST read and the REQUEST field
+  of every one of our headers must equal its prediction. Where the
+  specification leaves a delay open (the close pulse and lock after a
+  header), the checker tries each value in a narrow range and requires one
+  fixed choice to match the whole run.
+* Rate loop. In follow mode the peer's accepted requests, its target at
+  every frame decision and every CURRENT, NEXT and COUNTDOWN it sends are
+  compared with the model, and every peer data frame after lock must be
+  delivered at its rate at stamp + L(e).
+* Firmware model. Cases with a ``firmware`` section also check a register
+  model of every read, the exact AXI4-Lite response cycles, the forced
+  policy frame by frame, the recommender against the committed tables, a
+  chain of counter snapshots and clears against the scoreboard, and a
+  three-valued model of IRQ_STATUS and ``irq``.
 * Scenario expectations such as the least number of frames delivered,
   flagged or sent, the rates seen and the number of rate changes, so that no
   test passes by doing nothing.
@@ -106,7 +141,7 @@ Checks on the traces (``dv/scripts/check_top.py``):
 Running
 -------
 
-``python3 dv/run_tests.py -k top_`` runs every test below.
+``python3 dv/run_tests.py -k top_`` and ``-k fw_`` run every test below.
 ``python3 dv/scripts/run_top.py NAME`` runs one, building the simulator once
 per LIFT in ``build/top/z32`` or ``build/top/z256`` and rebuilding only when
 a source changes. A test passes only when the simulation and the trace
@@ -188,11 +223,171 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
      - The common checks at full size
      - DR-01
 
+   * - ``top_thru_down_z256``, ``top_thru_up_z256``
+     - LIFT = 256, the peer holds each rate for five frames, stepping 8 to
+       0 and 0 to 8, EARLY_STOP = 0
+     - Every frame at eight iterations, latency L(e) at every rate, decode
+       slack of every frame at least the schedule model's
+     - DR-01, DR-02
+   * - ``top_thru_jump_z256``
+     - LIFT = 256, steps between 2/3 and 6/7 and random rate changes with
+       fill frames, early stop on, 10 dB
+     - As above
+     - DR-01, DR-02
+   * - ``top_thru_three_z256``
+     - LIFT = 256, steps 8, 0, 8, 0
+     - As above, with three frames inside their decode windows at once
+       (DECODE itself never holds more than two, because the oldest frame
+       finishes its eight iterations before the third closes)
+     - DR-01
+   * - ``top_thru_announce_z256``
+     - LIFT = 256, all four announcements lost at three steps, once also
+       the new frame's own word
+     - Every frame delivered on time at its rate, no lock loss
+     - DR-09
+   * - ``top_thru_slip_z256``
+     - LIFT = 256, a one-beat slip while two frames are in DECODE
+     - One lock loss and relock, the slipped frame flagged, the frames in
+       decode delivered on time
+     - DR-07
+   * - ``top_thru_zero_sat_z256``
+     - LIFT = 256, all-zero and saturated frames in mid-traffic
+     - Those frames flagged, relock, no hang, every other frame at eight
+       iterations
+     - DR-06, DR-08
+   * - ``top_mc1``, ``top_mc1_z256``
+     - Four lost announcements of 8 to 0 and back, then a forged valid word
+       naming the old rate in the first new-rate header
+     - Every frame delivered at its own rate and on time, lock held
+     - MC-1
+   * - ``top_loop_snr``, ``top_loop_snr_8db``
+     - Peer in follow mode, SNR 9.5 (or 8 with scale 1.3) rising to 16 dB
+       and back
+     - Estimates, OUR_REQUEST and REQUEST bit-exact with the model, the
+       peer's accepted requests and countdowns as predicted, every peer
+       frame delivered, frame ends closer than 128 cycles ignored
+     - DR-05, R2-1, CR-5, CR-6
+   * - ``top_loop_follow``
+     - Follow mode in both directions with scripted peer requests, 14 to 11
+       to 14 dB
+     - As above, and our transmitter follows six requests
+     - DR-08
+   * - ``top_loop_z256``
+     - LIFT = 256, follow mode, 10 to 15 to 10 dB
+     - As above, and every estimate within 0.3 dB after settling
+     - DR-05
+   * - ``top_idle_z256``, ``top_idle_7db_z256``, ``top_idle_14db_z256``
+     - LIFT = 256, a peer sending fill frames only, at 8, 7 and 14 dB with
+       demapper scales 1.0, 0.7 and 1.4
+     - Estimates bit-exact and within 0.3 dB
+     - DR-06
+   * - ``top_idle_loopback``
+     - Our idle transmitter looped back
+     - Our fill frames carry the fill sequence
+     - DR-06
+   * - ``fw_header_spec``
+     - None (a check of ``sw/nyk_fec_regs.h``)
+     - Every address, field, reset value, event bit and counter of the
+       header against this specification's tables
+     - 
+   * - ``fw_policy``, ``fw_policy_edge``
+     - Follow to forced and back, forced rates written during a countdown
+       and one cycle either side of the frame decision, refused and
+       strobed writes
+     - The countdown runs as specified, the target is sampled 4 cycles
+       before a frame, SLVERR writes change nothing
+     - DR-12
+   * - ``fw_table``
+     - Thresholds and hysteresis written one at a time in mid-traffic, then
+       committed
+     - Shadows read back, the recommender never sees a partial table
+     - 
+   * - ``fw_counters``, ``fw_counter_edge``
+     - Snapshots and clears at every phase of a frame, and swept across one
+       increment
+     - Every counter against the scoreboard, a snapshot leaves out an
+       increment of its own cycle and a clear keeps it
+     - CR-7
+   * - ``fw_irq``
+     - Events with clears in their own cycle, enable changes
+     - Sticky bits, W1C, the bit kept when set and cleared together, irq
+       one cycle after IRQ_STATUS
+     - 
+   * - ``fw_settings``
+     - HUNT_THRESHOLD, EARLY_STOP and LANE_CLASS changed in mid-traffic
+     - Lock, iterations and estimates follow each setting from its write
+     - 
+   * - ``fw_reset_idle``, ``fw_reset_traffic``
+     - Power-up, then resets of 1 to 30 cycles idle and with both inputs in
+       mid-frame and frames in decode, and a transfer on every port in the
+       first cycle after each
+     - Every register at its default, the first frame a fill frame at rate
+       8 four cycles after reset, framing errors as specified, relock
+     - DR-11, DR-12
+   * - ``fw_z256``
+     - LIFT = 256, policy, counters, interrupt and a mid-traffic reset
+     - As the tests above
+     - 
+   * - ``fw_fill_sequence``
+     - An idle link across resets
+     - The first fill beat after each reset and the sequence across fill
+       frames
+     - DR-06
+   * - ``top_second_*``, ``fw_second_*``
+     - The cases named, in the second simulator from an unknown or random
+       start state
+     - Every control output known after reset, and the checks above
+     - 
+
+Unit benches
+------------
+
+The units with a testbench of their own (``nyk_enc``, ``nyk_csr``,
+``nyk_sync``, ``nyk_dec``, ``nyk_est``) are checked bit for bit against the
+model. The review cases added these directed tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+     - Review case
+   * - ``sync_forged_shorter``, ``sync_forged_longer`` (both sizes)
+     - A step with four lost announcements and a forged old-rate word, and
+       good alignment words planted inside confirmed frames. Every frame
+       closes at its sent length, planted copies are aborted.
+     - MC-1
+   * - ``sync_late_copy`` (both sizes)
+     - A losing copy aborted while a column of the other lane is pending
+     - MC-2, CR-8
+   * - ``dec_late_message`` (both sizes)
+     - Two frames on one write lane with a 10-pair row followed by a 9-pair
+       row, at least 20 rows taking the message one cycle after the merge
+     - CR-4
+   * - ``est_close_ends`` (both sizes), ``estimator_frame_end_spacing``
+     - Frame ends 1 to 127 cycles after an honoured one, at least 136
+       ignored pulses
+     - CR-5
+   * - ``enc_fill_model``, ``enc_unit_*``
+     - The fill sequence in the model and the encoder
+     - DR-06
+   * - ``csr_unit``, ``csr_unit_seed2``
+     - Cycle-exact register timing in every handshake order, the snapshot
+       in its write's cycle, TABLE_COMMIT of all nine shadows
+     - CR-7
+   * - ``ram_bound_checker``
+     - The RAM checker passes in-range accesses and stops on a read or
+       write past the end
+     - CR-3
+
 Cover points
 ------------
 
 Each cover point is counted in the run summary (``check.json``) and must be
-reached by the test named.
+reached by the test named. ``make coverage`` reads them from its own run of
+the suite (the list is ``dv/coverage/cover_points.txt``), together with
+every ``cover property`` of the bound checkers, each of which must be hit
+at least once.
 
 .. list-table::
    :header-rows: 1
@@ -217,12 +412,20 @@ reached by the test named.
      - ``top_reset``
    * - Lock lost and regained
      - ``top_zero_sat``, ``top_fill_errors``
+   * - Three frames inside their decode windows at once
+     - ``top_thru_three_z256``
+   * - Every rate at full size with eight iterations on every frame
+     - ``top_thru_down_z256``, ``top_thru_up_z256``
+   * - Peer rate change made on our request
+     - ``top_loop_snr``, ``top_loop_z256``
+   * - Frame end ignored by the estimator's spacing rule
+     - ``top_loop_snr``
 
 Not covered here
 ----------------
 
-The estimator and recommender outputs are not checked against a model at
-the top level, because the model has no estimator yet. REQUEST is only
-checked to be 8 out of lock. The interrupt line, the counters other than
-FRAMING_ERRORS, the THRESHOLD commit and a reset while a CSR access is in
-flight are left to the register tests.
+Counter saturation needs 2^32 events and is left to reading the RTL. A reset
+while an AXI4-Lite access is in flight and follow mode across a reset of our
+block are not driven. Our transmitter's reaction to a new peer request is
+checked within a 256-cycle window, because the specification gives no
+latency for it. The loop tests run in Verilator only.
