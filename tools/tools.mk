@@ -16,3 +16,7 @@ POPPY_SIM = $(POPPY) sim $(2) --top $(1) --seed $(3)
 # $(1) scenario name, $(2) start state of the design (x, random or random:SEED)
 TOP_SIM ?= tools/sim_top.sh
 TOP_SECOND_CMD = POPPY=$(POPPY) NYK_SECOND_SIM=$(TOP_SIM) $(PYTHON) dv/scripts/run_top.py --simulator second --start $(2) $(1)
+
+# $(1) top module, $(2) file list, $(3) output folder: synthesis, then the
+# OpenROAD flow scripts on laypnr with syn/config.mk
+PNR_CMD = bash tools/pnr.sh $(1) $(2) $(3)
