@@ -1,0 +1,28 @@
+export DESIGN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM    = asap7
+export DESIGN_NAME ?= nyk_fec
+export SDC_FILE    = $(DESIGN_DIR)/nyk_fec.sdc
+
+# REGISTER-FILE MACROS
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The register files have one Liberty corner, which is used at both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO   = 2 2
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
