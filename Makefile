@@ -9,7 +9,7 @@ PYTHON     ?= python3
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth mutants clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr mutants clean
 
 all: lint elab test
 
@@ -57,6 +57,17 @@ accuracy:
 
 synth:
 	$(call SYNTH_CMD,$(TOP),rtl/nyk_fec_z256.f,$(BUILD_DIR)/synth)
+
+# PLACE AND ROUTE AT LIFT = 32, UNIT BY UNIT
+PNR_UNITS ?= nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(call PNR_CMD,$$unit,rtl/nyk_fec_z32.f,$(BUILD_DIR)/pnr/$$unit) || status=1; \
+	  $(PYTHON) syn/check_layout.py $(BUILD_DIR)/pnr/$$unit $$unit || status=1; \
+	done; \
+	exit $$status
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
