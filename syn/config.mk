@@ -24,5 +24,16 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 
+# The frame buffer's 48 register files and 2,717 port bits crowd the wires
+# at 45%.
+ifeq ($(DESIGN_NAME),nyk_buf)
+export CORE_UTILIZATION = 30
+endif
+
+# TIMING REPAIR
+# Hold is repaired with 10 ps in hand, because the routed wires take a few
+# picoseconds off the estimate that the repair works from.
+export HOLD_SLACK_MARGIN = 10
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
