@@ -60,7 +60,13 @@ read_rtl {*}$options $files
 read_sdc $sdc_file
 
 # BUILD
-synthesize -effort $effort
+# SYNTH_STAGES names a folder for the inner stages that guide eqcheck. They
+# leave the netlist as it is.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stage_options [list -stages $::env(SYNTH_STAGES)]
+}
+synthesize -effort $effort {*}$stage_options
 
 # REPORTS
 report_results > $out_dir/results.txt

@@ -20,3 +20,6 @@ TOP_SECOND_CMD = POPPY=$(POPPY) NYK_SECOND_SIM=$(TOP_SIM) $(PYTHON) dv/scripts/r
 # $(1) top module, $(2) file list, $(3) output folder: synthesis, then the
 # OpenROAD flow scripts on laypnr with syn/config.mk
 PNR_CMD = bash tools/pnr.sh $(1) $(2) $(3)
+
+# $(1) unit, $(2) file list, $(3) its layout folder, $(4) output folder
+EQUIV_CMD = bash tools/eqcheck.sh $(1) $(2) $(3) $(4)
