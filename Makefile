@@ -9,7 +9,7 @@ PYTHON     ?= python3
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr equivalence mutants clean
 
 all: lint elab test
 
@@ -68,6 +68,12 @@ pnr:
 	  $(PYTHON) syn/check_layout.py $(BUILD_DIR)/pnr/$$unit $$unit || status=1; \
 	done; \
 	exit $$status
+
+# EQUIVALENCE OF ONE ROUTED UNIT WITH ITS RTL
+EQUIV_UNIT ?= nyk_out
+
+equivalence:
+	$(call EQUIV_CMD,$(EQUIV_UNIT),rtl/nyk_fec_z32.f,$(BUILD_DIR)/pnr/$(EQUIV_UNIT),$(BUILD_DIR)/equivalence/$(EQUIV_UNIT))
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
