@@ -53,6 +53,13 @@ gatesyn ref --top "$top" -o "$outdir/in/ref.v" --findings "$outdir/in/findings.t
   "${macro_libs[@]}" -f "$outdir/in/synth/sources.f"
 cp "$netlist" "$outdir/in/net.v"
 
+# Where the RTL leaves a value open (a read past the end of an array, an
+# undriven net), the netlist may take any value there
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$outdir/in/findings.txt"; then
+  golden_x=dont_care
+fi
+
 # JOB
 {
   echo "input_paths:"
@@ -69,7 +76,7 @@ cp "$netlist" "$outdir/in/net.v"
   done
   echo "]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
