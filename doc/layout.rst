@@ -285,8 +285,7 @@ Equivalence
 
 ``make equivalence`` proves one routed unit (``nyk_out`` by default,
 ``EQUIV_UNIT`` for another) equivalent to its RTL, with the register files
-compared at their pins. The routed netlists of ``nyk_out`` and ``nyk_dec``
-(46 register files) both passed. The other units were not checked.
+compared at their pins. The routed netlists of all seven units passed.
 
 What is left out
 ----------------
