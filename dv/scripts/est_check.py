@@ -1,6 +1,5 @@
 """Estimator, recommender and our REQUEST against the model, from the port traces."""
 import bisect
-import itertools
 
 import numpy as np
 
@@ -21,11 +20,11 @@ REQUEST_LEAD = 4
 # Cycles from the model's decision to the close pulse and to the change of
 # rx_locked. The specification does not give them, so every value in these
 # ranges is tried and the run must match the model for at least one fixed
-# choice. Confirmed frames may close after their last beat or after the
-# next alignment word, both of which the specification allows.
+# choice. A frame in LOCKED closes only after the alignment word that decides
+# its length has been tested, so one delay from that decision serves every
+# frame, confirmed or not.
 LOCK_DELAYS = range(1, 17)
 CLOSE_DELAYS = range(1, 17)
-CLOSE_MODES = ("stamp", "next_header")
 
 # Further windows that the specification leaves open, each taken as wide as
 # it allows rather than narrowed to what the design does:
@@ -107,17 +106,9 @@ def beat_histograms(cycles, llr, lane_class):
 
 
 # WINDOWS
-def close_points(transactions, cycles, lift):
-    """Per closed frame: its stamp, the cycle of the next alignment word and its decision."""
-    points = []
-    for frame in transactions.closed():
-        bits = 16 * (8 + (28 + frame.rate) * lift // 16)
-        after = (frame.start + bits + 63) // LANES
-        next_header = int(cycles[after]) if after < len(cycles) else None
-        points.append({"stamp": frame.stamp, "decided": frame.decided_cycle,
-                       "confirmed": frame.confirmed, "next_header": next_header})
-    points.sort(key=lambda p: p["decided"])
-    return points
+def close_points(transactions):
+    """Cycle of the beat that decides each closed frame's length, in order."""
+    return sorted(frame.decided_cycle for frame in transactions.closed())
 
 
 def lock_periods(events, delay):
@@ -130,18 +121,10 @@ def lock_periods(events, delay):
     return periods
 
 
-def hypothesis_windows(points, periods, cycles, mode, confirmed_delay, unconfirmed_delay):
+def hypothesis_windows(points, periods, cycles, close_delay):
     """Honoured pulses with the beat range of each window, and the count of pulses
     ignored for their spacing, for one timing choice."""
-    pulses = []
-    for point in points:
-        if point["confirmed"]:
-            reference = point["stamp"] if mode == "stamp" else point["next_header"]
-            if reference is None:
-                continue
-            pulses.append(reference + confirmed_delay)
-        else:
-            pulses.append(point["decided"] + unconfirmed_delay)
+    pulses = [decided + close_delay for decided in points]
     pulses.sort()
     windows = []
     ignored = 0
@@ -291,16 +274,14 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
     llr = np.asarray([[int(v) for v in r[2:18]] for r in llr_rows], dtype=np.int64)
     lane_class, committed = register_history(csr_rows)
     running = beat_histograms(cycles, llr, lane_class)
-    points = close_points(transactions, cycles, lift)
+    points = close_points(transactions)
 
     # HYPOTHESES GROUPED BY WINDOW CONTENT
     groups = {}
     for lock_delay in LOCK_DELAYS:
         periods = lock_periods(transactions.events, lock_delay)
-        for mode, confirmed_delay, unconfirmed_delay in itertools.product(
-                CLOSE_MODES, CLOSE_DELAYS, CLOSE_DELAYS):
-            windows, ignored = hypothesis_windows(points, periods, cycles, mode,
-                                                  confirmed_delay, unconfirmed_delay)
+        for close_delay in CLOSE_DELAYS:
+            windows, ignored = hypothesis_windows(points, periods, cycles, close_delay)
             key = tuple((low, high) for low, high, _ in windows)
             group = groups.setdefault(key, {"key": key, "falls": {}, "choices": [],
                                             "pulses": [[p, p] for _, _, p in windows],
@@ -312,7 +293,7 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
                 if fall is not None:
                     low, high = group["falls"].get(k, (fall, fall))
                     group["falls"][k] = (min(low, fall), max(high, fall))
-            group["choices"].append((lock_delay, mode, confirmed_delay, unconfirmed_delay))
+            group["choices"].append((lock_delay, close_delay))
 
     # MODEL AND COMPARISON PER GROUP
     # A first pass stops each window set at its first mismatch. Only when
@@ -350,7 +331,7 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
     else:
         choices = sorted({(c[0], c[1]) for g in fitting for c in g["choices"]})
         report.note(f"seg {segment}: estimator matches {len(fitting)} of {len(groups)} window "
-                    f"sets (lock delay and close reference {choices[:4]}"
+                    f"sets (lock and close delays {choices[:4]}"
                     f"{' ...' if len(choices) > 4 else ''})")
         group = fitting[0]
 
