@@ -1,5 +1,6 @@
 """Estimator, recommender and our REQUEST against the model, from the port traces."""
 import bisect
+import os
 
 import numpy as np
 
@@ -14,6 +15,8 @@ REQUEST_UNLOCKED = 8
 CLOSE_SPACING = 128
 # The estimate and its valid flag land at most this long after the pulse.
 LANDING_MAX = 96
+# The update cycle in the design note, whose committed table the recommender uses
+UPDATE_DELAY = 55
 # The encoder samples our request this long before a frame's first beat.
 REQUEST_LEAD = 4
 
@@ -34,7 +37,8 @@ CLOSE_DELAYS = range(1, 17)
 #   cycle its data is taken, since the handshake cycle is not traced,
 # * an estimate is taken as locked when its pulse was honoured; a lock loss
 #   within its landing span is not modelled,
-# * the recommender uses the table committed by the earliest landing cycle.
+# * the recommender uses the table committed by the update cycle, taken
+#   from the design note since the specification bounds it only.
 
 
 class Sequence:
@@ -61,31 +65,52 @@ class Sequence:
 
 
 # REGISTER HISTORY
-def register_history(csr_rows):
-    """LANE_CLASS writes and committed threshold tables, each from the end of its write."""
+def write_effects(run_dir, segment, count):
+    """Cycle at whose end each write of a segment takes effect, in write order, or None.
+
+    It is the cycle after the later of the address and data handshakes, which
+    the csr trace does not hold, so it is read from the AXI trace.
+    """
+    path = os.path.join(run_dir, "axi.trc")
+    if not os.path.exists(path):
+        return None
+    handshakes = {"AW": [], "W": []}
+    with open(path) as handle:
+        for line in handle:
+            row = line.split()
+            if row and int(row[0]) == segment and row[2] in handshakes:
+                handshakes[row[2]].append(int(row[1]))
+    if min(len(handshakes["AW"]), len(handshakes["W"])) < count:
+        return None
+    return [max(aw, w) + 1 for aw, w in zip(handshakes["AW"], handshakes["W"])]
+
+
+def register_history(csr_rows, effects):
+    """LANE_CLASS writes and committed threshold tables, each from its effect cycle."""
     lane_class = [(-1, LANE_CLASS_RESET)]
     shadow = list(THRESHOLD_RESET) + [HYSTERESIS_RESET]
     committed = [(-1, tuple(shadow))]
-    for row in csr_rows:
-        if row[3] != "W" or int(row[7]) != 0:
+    writes = [row for row in csr_rows if row[3] == "W"]
+    for row, effect in zip(writes, effects):
+        if int(row[7]) != 0:
             continue
-        address, data, strobe, end = int(row[4], 16), int(row[5], 16), int(row[6], 16), int(row[2])
+        address, data, strobe = int(row[4], 16), int(row[5], 16), int(row[6], 16)
         mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
         if address == 0x00C:
             value = (lane_class[-1][1] & ~mask | data & mask) & 0xFFFF
-            lane_class.append((end, value))
+            lane_class.append((effect, value))
         elif 0x020 <= address <= 0x03C or address == 0x040:
             index = 8 if address == 0x040 else (address - 0x020) // 4
             shadow[index] = (shadow[index] & ~mask | data & mask) & 0xFFFF
         elif address == 0x044 and data & strobe & 1:
-            committed.append((end, tuple(shadow)))
+            committed.append((effect, tuple(shadow)))
     return lane_class, committed
 
 
 def table_at(committed, cycle):
     table = committed[0][1]
-    for end, value in committed:
-        if end <= cycle:
+    for effect, value in committed:
+        if effect < cycle:
             table = value
     return table
 
@@ -93,8 +118,8 @@ def table_at(committed, cycle):
 def beat_histograms(cycles, llr, lane_class):
     """Running sum of the 32 bins over the beats, row k holding beats 0..k-1."""
     masks = np.zeros(len(cycles), dtype=np.int64)
-    for end, value in lane_class:
-        masks[cycles > end] = value
+    for effect, value in lane_class:
+        masks[cycles > effect] = value
     classes = (masks[:, None] >> np.arange(LANES)[None, :]) & 1
     bins = classes * MAGNITUDES + np.minimum(np.abs(llr), 15)
     counts = np.zeros((len(cycles), 2 * MAGNITUDES), dtype=np.int64)
@@ -195,7 +220,7 @@ class Observer:
             self.estimates.append(result)
             if result is None:
                 continue
-            table = table_at(self.committed, earliest)
+            table = table_at(self.committed, earliest - 1 + UPDATE_DELAY)
             chooser = estimator.Recommender(table[:8], table[8])
             chooser.current = request
             request = chooser.update(result)
@@ -272,18 +297,26 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
         return
     cycles = np.asarray([int(r[1]) for r in llr_rows], dtype=np.int64)
     llr = np.asarray([[int(v) for v in r[2:18]] for r in llr_rows], dtype=np.int64)
-    lane_class, committed = register_history(csr_rows)
+    writes = sum(1 for row in csr_rows if row[3] == "W")
+    effects = write_effects(run["dir"], segment, writes)
+    if effects is None:
+        report.fail(f"seg {segment}: the AXI trace lacks handshakes of the {writes} writes, "
+                    "so the estimator cannot be modelled")
+        return
+    lane_class, committed = register_history(csr_rows, effects)
     running = beat_histograms(cycles, llr, lane_class)
     points = close_points(transactions)
 
-    # HYPOTHESES GROUPED BY WINDOW CONTENT
+    # HYPOTHESES GROUPED BY WINDOWS AND PULSES
     groups = {}
     for lock_delay in LOCK_DELAYS:
         periods = lock_periods(transactions.events, lock_delay)
         for close_delay in CLOSE_DELAYS:
             windows, ignored = hypothesis_windows(points, periods, cycles, close_delay)
             key = tuple((low, high) for low, high, _ in windows)
-            group = groups.setdefault(key, {"key": key, "falls": {}, "choices": [],
+            # Pulses belong to the key as well, as they choose the table
+            identity = (key, tuple(pulse for _, _, pulse in windows))
+            group = groups.setdefault(identity, {"key": key, "falls": {}, "choices": [],
                                             "pulses": [[p, p] for _, _, p in windows],
                                             "ignored": ignored})
             for k, (_, _, pulse) in enumerate(windows):
