@@ -199,8 +199,8 @@ def stopped_decode(table, columns, want, seen, lift):
             "corrected": (min(corrected), max(corrected))}
 
 
-def stopped_fill_range(table, columns, want):
-    """Iterations and corrected bits that a stopped fill frame can leave, or None."""
+def stopped_range(table, columns, want):
+    """Iterations and corrected bits that a stopped frame can leave, or None."""
     from nyk import decoder
 
     iterations = set()
@@ -239,13 +239,14 @@ def check_receive(run, segment, report, summary):
 
     # STOPPED FRAMES
     # A stopped frame's outcome replaces the prediction in the counters and
-    # the summary. Fill frames leave no beat, so a fill frame below full size
-    # that may have been stopped only widens the counter ranges.
+    # the summary. Fill frames leave no beat, and neither does a data frame
+    # released after the segment ends, so such a frame below full size that
+    # may have been stopped only widens the counter and event ranges.
     for want in predicted:
         want["stopped"] = None
         want["may_stop"] = None
-        if want["fill"] and lift < FULL_LIFT:
-            want["may_stop"] = stopped_fill_range(table, columns[want["stamp"]], want)
+        if lift < FULL_LIFT and (want["fill"] or want["release"] > last):
+            want["may_stop"] = stopped_range(table, columns[want["stamp"]], want)
 
     # ORDER, TIMING, CONTENT, SIDEBAND
     errors = 0
