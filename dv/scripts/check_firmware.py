@@ -13,6 +13,7 @@ DECISION_LEAD = 4           # the encoder samples target and request this long b
 WIDE = 400                  # latency allowed to a counted event without a known time
 ESTIMATE_LATENCY = 2500     # from a frame's close to the recommendation that its estimate gives
 LOCK_SLACK = 64
+DEADLINE_LEAD = 200          # a frame's decoding ends by its release less this
 EVENT_SLACK = 64
 
 
@@ -279,9 +280,10 @@ def segment_registers(run, segment, report):
 def predict_with_settings(run, segment, llr_trace, report, summary):
     """Receive prediction with HUNT_THRESHOLD and EARLY_STOP as they were written in time.
 
-    A frame whose decoding may have started on either side of an EARLY_STOP
-    change is given the outcome that matches its delivery, since the
-    specification allows both.
+    EARLY_STOP is sampled when a frame's decoding starts, which is after the
+    decision on its length and before its deadline. A frame whose window
+    holds an EARLY_STOP change is given the outcome that matches its
+    delivery, since the specification allows both.
     """
     from nyk import receiver
     lift = run["lift"]
@@ -293,7 +295,8 @@ def predict_with_settings(run, segment, llr_trace, report, summary):
     values = {bool(v & regmap.early_stop_mask) for _, v in config}
     runs = {value: receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=value)
             for value in values}
-    starts = {f.stamp: f.start_cycle for f in receiver.frames(llr_trace, lift, threshold).closed()}
+    decided = {f.stamp: f.decided_cycle
+               for f in receiver.frames(llr_trace, lift, threshold).closed()}
     delivered = {}
     for row in run["minfo"].get(segment, []):
         if int(row[3]):
@@ -302,17 +305,19 @@ def predict_with_settings(run, segment, llr_trace, report, summary):
     merged = []
     ambiguous = 0
     for index, frame in enumerate(some):
-        first = starts.get(frame["stamp"], frame["stamp"]) - 4
-        last = frame["stamp"] + 600
+        first = decided[frame["stamp"]]
+        last = frame["release"] - DEADLINE_LEAD
         possible = {bool(registers.at(regmap.config, first) & regmap.early_stop_mask)}
         for effect, value in config:
             if first <= effect < last:
                 possible.add(bool(value & regmap.early_stop_mask))
         choice = runs[min(possible)] if len(possible) == 1 else None
         if choice is None:
+            # A frame that matches neither was stopped, which only a frame
+            # still decoding can be, so it is taken with early stop off.
             ambiguous += 1
             seen = delivered.get(frame["release"])
-            choice = runs[True]
+            choice = runs[False]
             for value in (True, False):
                 want = runs[value][index]
                 user = want["rate"] | want["iterations"] << 4 | int(want["uncorrectable"]) << 8
