@@ -20,14 +20,15 @@ UPDATE_DELAY = 55
 # The encoder samples our request this long before a frame's first beat.
 REQUEST_LEAD = 4
 
-# Cycles from the model's decision to the close pulse and to the change of
-# rx_locked. The specification does not give them, so every value in these
-# ranges is tried and the run must match the model for at least one fixed
-# choice. A frame in LOCKED closes only after the alignment word that decides
-# its length has been tested, so one delay from that decision serves every
-# frame, confirmed or not.
+# Cycles from the rise of rx_locked after the model's lock event, unknown to
+# the specification, so every value is tried and the run must match the
+# model for at least one fixed choice.
 LOCK_DELAYS = range(1, 17)
-CLOSE_DELAYS = range(1, 17)
+# Cycles from the beat that decides a frame's length to its close pulse. A
+# frame in LOCKED closes only once the alignment word after it has been
+# tested, and the design note puts that close 18 or 19 cycles after the
+# stamp at full size, which is 14 or 15 after the deciding beat.
+CLOSE_DELAYS = (14, 15)
 
 # Further windows that the specification leaves open, each taken as wide as
 # it allows rather than narrowed to what the design does:
