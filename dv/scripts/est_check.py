@@ -20,9 +20,9 @@ UPDATE_DELAY = 55
 # The encoder samples our request this long before a frame's first beat.
 REQUEST_LEAD = 4
 
-# Cycles from the rise of rx_locked after the model's lock event, unknown to
-# the specification, so every value is tried and the run must match the
-# model for at least one fixed choice.
+# Cycles from the model's lock event to the change of rx_locked. The
+# specification does not give them, so every value is tried and the run
+# must match the model for at least one fixed choice of both delays.
 LOCK_DELAYS = range(1, 17)
 # Cycles from the beat that decides a frame's length to its close pulse. A
 # frame in LOCKED closes only once the alignment word after it has been
