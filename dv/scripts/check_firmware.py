@@ -842,14 +842,16 @@ def add_cut_frame(run, segment, line_frames, events):
 
 
 # RESET
-def reset_cover(run, segment, predicted, report, summary):
+def reset_cover(run, segment, transactions, report, summary):
     """What was in flight when the reset that ends this segment came."""
-    from check_top import segment_span, framing
+    from check_top import segment_span, framing, latency
+    from est_check import CLOSE_DELAYS
     if segment + 1 not in run["segments"]:
         return
     base, last_global = segment_span(run, segment)
     last = last_global - base
-    in_decode = [p for p in predicted if p["stamp"] <= last < p["release"]]
+    in_decode = [f for f in transactions.closed()
+                 if f.decided_cycle + min(CLOSE_DELAYS) <= last < f.stamp + latency(f.rate)]
     peer_mid = [p for p in run["peer"] if p["start"] <= last_global < p["end"]]
     rows = run["sinfo"].get(segment, [])
     per_frame = 24 * run["lift"] // 64
@@ -897,7 +899,7 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
     if option.get("fill_sequence"):
         check_fill_sequence(run, segment, line_frames, report, summary)
     if option.get("reset_cover"):
-        reset_cover(run, segment, predicted, report, summary)
+        reset_cover(run, segment, transactions, report, summary)
         if segment > 0:
             summary["delivered_after_reset"] = min(summary.get("delivered_after_reset", 1 << 30),
                                                    len(info_out))
