@@ -13,6 +13,7 @@ DECISION_LEAD = 4           # the encoder samples target and request this long b
 WIDE = 400                  # latency allowed to a counted event without a known time
 ESTIMATE_LATENCY = 2500     # from a frame's close to the recommendation that its estimate gives
 LOCK_SLACK = 64
+DEADLINE_LEAD = 200          # a frame's decoding ends by its release less this
 EVENT_SLACK = 64
 
 
@@ -279,9 +280,10 @@ def segment_registers(run, segment, report):
 def predict_with_settings(run, segment, llr_trace, report, summary):
     """Receive prediction with HUNT_THRESHOLD and EARLY_STOP as they were written in time.
 
-    A frame whose decoding may have started on either side of an EARLY_STOP
-    change is given the outcome that matches its delivery, since the
-    specification allows both.
+    EARLY_STOP is sampled when a frame's decoding starts, which is after the
+    decision on its length and before its deadline. A frame whose window
+    holds an EARLY_STOP change is given the outcome that matches its
+    delivery, since the specification allows both.
     """
     from nyk import receiver
     lift = run["lift"]
@@ -293,7 +295,8 @@ def predict_with_settings(run, segment, llr_trace, report, summary):
     values = {bool(v & regmap.early_stop_mask) for _, v in config}
     runs = {value: receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=value)
             for value in values}
-    starts = {f.stamp: f.start_cycle for f in receiver.frames(llr_trace, lift, threshold).closed()}
+    decided = {f.stamp: f.decided_cycle
+               for f in receiver.frames(llr_trace, lift, threshold).closed()}
     delivered = {}
     for row in run["minfo"].get(segment, []):
         if int(row[3]):
@@ -302,17 +305,19 @@ def predict_with_settings(run, segment, llr_trace, report, summary):
     merged = []
     ambiguous = 0
     for index, frame in enumerate(some):
-        first = starts.get(frame["stamp"], frame["stamp"]) - 4
-        last = frame["stamp"] + 600
+        first = decided[frame["stamp"]]
+        last = frame["release"] - DEADLINE_LEAD
         possible = {bool(registers.at(regmap.config, first) & regmap.early_stop_mask)}
         for effect, value in config:
             if first <= effect < last:
                 possible.add(bool(value & regmap.early_stop_mask))
         choice = runs[min(possible)] if len(possible) == 1 else None
         if choice is None:
+            # A frame that matches neither was stopped, which only a frame
+            # still decoding can be, so it is taken with early stop off.
             ambiguous += 1
             seen = delivered.get(frame["release"])
-            choice = runs[True]
+            choice = runs[False]
             for value in (True, False):
                 want = runs[value][index]
                 user = want["rate"] | want["iterations"] << 4 | int(want["uncorrectable"]) << 8
@@ -837,14 +842,16 @@ def add_cut_frame(run, segment, line_frames, events):
 
 
 # RESET
-def reset_cover(run, segment, predicted, report, summary):
+def reset_cover(run, segment, transactions, report, summary):
     """What was in flight when the reset that ends this segment came."""
-    from check_top import segment_span, framing
+    from check_top import segment_span, framing, latency
+    from est_check import CLOSE_DELAYS
     if segment + 1 not in run["segments"]:
         return
     base, last_global = segment_span(run, segment)
     last = last_global - base
-    in_decode = [p for p in predicted if p["stamp"] <= last < p["release"]]
+    in_decode = [f for f in transactions.closed()
+                 if f.decided_cycle + min(CLOSE_DELAYS) <= last < f.stamp + latency(f.rate)]
     peer_mid = [p for p in run["peer"] if p["start"] <= last_global < p["end"]]
     rows = run["sinfo"].get(segment, [])
     per_frame = 24 * run["lift"] // 64
@@ -892,7 +899,7 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
     if option.get("fill_sequence"):
         check_fill_sequence(run, segment, line_frames, report, summary)
     if option.get("reset_cover"):
-        reset_cover(run, segment, predicted, report, summary)
+        reset_cover(run, segment, transactions, report, summary)
         if segment > 0:
             summary["delivered_after_reset"] = min(summary.get("delivered_after_reset", 1 << 30),
                                                    len(info_out))

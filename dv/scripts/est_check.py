@@ -1,6 +1,6 @@
 """Estimator, recommender and our REQUEST against the model, from the port traces."""
 import bisect
-import itertools
+import os
 
 import numpy as np
 
@@ -15,17 +15,20 @@ REQUEST_UNLOCKED = 8
 CLOSE_SPACING = 128
 # The estimate and its valid flag land at most this long after the pulse.
 LANDING_MAX = 96
+# The update cycle in the design note, whose committed table the recommender uses
+UPDATE_DELAY = 55
 # The encoder samples our request this long before a frame's first beat.
 REQUEST_LEAD = 4
 
-# Cycles from the model's decision to the close pulse and to the change of
-# rx_locked. The specification does not give them, so every value in these
-# ranges is tried and the run must match the model for at least one fixed
-# choice. Confirmed frames may close after their last beat or after the
-# next alignment word, both of which the specification allows.
+# Cycles from the model's lock event to the change of rx_locked. The
+# specification does not give them, so every value is tried and the run
+# must match the model for at least one fixed choice of both delays.
 LOCK_DELAYS = range(1, 17)
-CLOSE_DELAYS = range(1, 17)
-CLOSE_MODES = ("stamp", "next_header")
+# Cycles from the beat that decides a frame's length to its close pulse. A
+# frame in LOCKED closes only once the alignment word after it has been
+# tested, and the design note puts that close 18 or 19 cycles after the
+# stamp at full size, which is 14 or 15 after the deciding beat.
+CLOSE_DELAYS = (14, 15)
 
 # Further windows that the specification leaves open, each taken as wide as
 # it allows rather than narrowed to what the design does:
@@ -35,7 +38,8 @@ CLOSE_MODES = ("stamp", "next_header")
 #   cycle its data is taken, since the handshake cycle is not traced,
 # * an estimate is taken as locked when its pulse was honoured; a lock loss
 #   within its landing span is not modelled,
-# * the recommender uses the table committed by the earliest landing cycle.
+# * the recommender uses the table committed by the update cycle, taken
+#   from the design note since the specification bounds it only.
 
 
 class Sequence:
@@ -62,31 +66,52 @@ class Sequence:
 
 
 # REGISTER HISTORY
-def register_history(csr_rows):
-    """LANE_CLASS writes and committed threshold tables, each from the end of its write."""
+def write_effects(run_dir, segment, count):
+    """Cycle at whose end each write of a segment takes effect, in write order, or None.
+
+    It is the cycle after the later of the address and data handshakes, which
+    the csr trace does not hold, so it is read from the AXI trace.
+    """
+    path = os.path.join(run_dir, "axi.trc")
+    if not os.path.exists(path):
+        return None
+    handshakes = {"AW": [], "W": []}
+    with open(path) as handle:
+        for line in handle:
+            row = line.split()
+            if row and int(row[0]) == segment and row[2] in handshakes:
+                handshakes[row[2]].append(int(row[1]))
+    if min(len(handshakes["AW"]), len(handshakes["W"])) < count:
+        return None
+    return [max(aw, w) + 1 for aw, w in zip(handshakes["AW"], handshakes["W"])]
+
+
+def register_history(csr_rows, effects):
+    """LANE_CLASS writes and committed threshold tables, each from its effect cycle."""
     lane_class = [(-1, LANE_CLASS_RESET)]
     shadow = list(THRESHOLD_RESET) + [HYSTERESIS_RESET]
     committed = [(-1, tuple(shadow))]
-    for row in csr_rows:
-        if row[3] != "W" or int(row[7]) != 0:
+    writes = [row for row in csr_rows if row[3] == "W"]
+    for row, effect in zip(writes, effects):
+        if int(row[7]) != 0:
             continue
-        address, data, strobe, end = int(row[4], 16), int(row[5], 16), int(row[6], 16), int(row[2])
+        address, data, strobe = int(row[4], 16), int(row[5], 16), int(row[6], 16)
         mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
         if address == 0x00C:
             value = (lane_class[-1][1] & ~mask | data & mask) & 0xFFFF
-            lane_class.append((end, value))
+            lane_class.append((effect, value))
         elif 0x020 <= address <= 0x03C or address == 0x040:
             index = 8 if address == 0x040 else (address - 0x020) // 4
             shadow[index] = (shadow[index] & ~mask | data & mask) & 0xFFFF
         elif address == 0x044 and data & strobe & 1:
-            committed.append((end, tuple(shadow)))
+            committed.append((effect, tuple(shadow)))
     return lane_class, committed
 
 
 def table_at(committed, cycle):
     table = committed[0][1]
-    for end, value in committed:
-        if end <= cycle:
+    for effect, value in committed:
+        if effect < cycle:
             table = value
     return table
 
@@ -94,8 +119,8 @@ def table_at(committed, cycle):
 def beat_histograms(cycles, llr, lane_class):
     """Running sum of the 32 bins over the beats, row k holding beats 0..k-1."""
     masks = np.zeros(len(cycles), dtype=np.int64)
-    for end, value in lane_class:
-        masks[cycles > end] = value
+    for effect, value in lane_class:
+        masks[cycles > effect] = value
     classes = (masks[:, None] >> np.arange(LANES)[None, :]) & 1
     bins = classes * MAGNITUDES + np.minimum(np.abs(llr), 15)
     counts = np.zeros((len(cycles), 2 * MAGNITUDES), dtype=np.int64)
@@ -107,17 +132,9 @@ def beat_histograms(cycles, llr, lane_class):
 
 
 # WINDOWS
-def close_points(transactions, cycles, lift):
-    """Per closed frame: its stamp, the cycle of the next alignment word and its decision."""
-    points = []
-    for frame in transactions.closed():
-        bits = 16 * (8 + (28 + frame.rate) * lift // 16)
-        after = (frame.start + bits + 63) // LANES
-        next_header = int(cycles[after]) if after < len(cycles) else None
-        points.append({"stamp": frame.stamp, "decided": frame.decided_cycle,
-                       "confirmed": frame.confirmed, "next_header": next_header})
-    points.sort(key=lambda p: p["decided"])
-    return points
+def close_points(transactions):
+    """Cycle of the beat that decides each closed frame's length, in order."""
+    return sorted(frame.decided_cycle for frame in transactions.closed())
 
 
 def lock_periods(events, delay):
@@ -130,18 +147,10 @@ def lock_periods(events, delay):
     return periods
 
 
-def hypothesis_windows(points, periods, cycles, mode, confirmed_delay, unconfirmed_delay):
+def hypothesis_windows(points, periods, cycles, close_delay):
     """Honoured pulses with the beat range of each window, and the count of pulses
     ignored for their spacing, for one timing choice."""
-    pulses = []
-    for point in points:
-        if point["confirmed"]:
-            reference = point["stamp"] if mode == "stamp" else point["next_header"]
-            if reference is None:
-                continue
-            pulses.append(reference + confirmed_delay)
-        else:
-            pulses.append(point["decided"] + unconfirmed_delay)
+    pulses = [decided + close_delay for decided in points]
     pulses.sort()
     windows = []
     ignored = 0
@@ -212,7 +221,7 @@ class Observer:
             self.estimates.append(result)
             if result is None:
                 continue
-            table = table_at(self.committed, earliest)
+            table = table_at(self.committed, earliest - 1 + UPDATE_DELAY)
             chooser = estimator.Recommender(table[:8], table[8])
             chooser.current = request
             request = chooser.update(result)
@@ -289,20 +298,26 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
         return
     cycles = np.asarray([int(r[1]) for r in llr_rows], dtype=np.int64)
     llr = np.asarray([[int(v) for v in r[2:18]] for r in llr_rows], dtype=np.int64)
-    lane_class, committed = register_history(csr_rows)
+    writes = sum(1 for row in csr_rows if row[3] == "W")
+    effects = write_effects(run["dir"], segment, writes)
+    if effects is None:
+        report.fail(f"seg {segment}: the AXI trace lacks handshakes of the {writes} writes, "
+                    "so the estimator cannot be modelled")
+        return
+    lane_class, committed = register_history(csr_rows, effects)
     running = beat_histograms(cycles, llr, lane_class)
-    points = close_points(transactions, cycles, lift)
+    points = close_points(transactions)
 
-    # HYPOTHESES GROUPED BY WINDOW CONTENT
+    # HYPOTHESES GROUPED BY WINDOWS AND PULSES
     groups = {}
     for lock_delay in LOCK_DELAYS:
         periods = lock_periods(transactions.events, lock_delay)
-        for mode, confirmed_delay, unconfirmed_delay in itertools.product(
-                CLOSE_MODES, CLOSE_DELAYS, CLOSE_DELAYS):
-            windows, ignored = hypothesis_windows(points, periods, cycles, mode,
-                                                  confirmed_delay, unconfirmed_delay)
+        for close_delay in CLOSE_DELAYS:
+            windows, ignored = hypothesis_windows(points, periods, cycles, close_delay)
             key = tuple((low, high) for low, high, _ in windows)
-            group = groups.setdefault(key, {"key": key, "falls": {}, "choices": [],
+            # Pulses belong to the key as well, as they choose the table
+            identity = (key, tuple(pulse for _, _, pulse in windows))
+            group = groups.setdefault(identity, {"key": key, "falls": {}, "choices": [],
                                             "pulses": [[p, p] for _, _, p in windows],
                                             "ignored": ignored})
             for k, (_, _, pulse) in enumerate(windows):
@@ -312,7 +327,7 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
                 if fall is not None:
                     low, high = group["falls"].get(k, (fall, fall))
                     group["falls"][k] = (min(low, fall), max(high, fall))
-            group["choices"].append((lock_delay, mode, confirmed_delay, unconfirmed_delay))
+            group["choices"].append((lock_delay, close_delay))
 
     # MODEL AND COMPARISON PER GROUP
     # A first pass stops each window set at its first mismatch. Only when
@@ -350,7 +365,7 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
     else:
         choices = sorted({(c[0], c[1]) for g in fitting for c in g["choices"]})
         report.note(f"seg {segment}: estimator matches {len(fitting)} of {len(groups)} window "
-                    f"sets (lock delay and close reference {choices[:4]}"
+                    f"sets (lock and close delays {choices[:4]}"
                     f"{' ...' if len(choices) > 4 else ''})")
         group = fitting[0]
 
