@@ -117,9 +117,11 @@ zero, so the first window after lock starts with the first beat after
   used.
 
 On an honoured pulse the 32 bins and the beat count are copied to a
-snapshot and the live bins start from zero. Sync closes frames at least 296
-cycles apart at Z = 256. At a smaller Z a frame of undecided length can close
-late and the next one soon after, which is why close pulses are filtered.
+snapshot and the live bins start from zero. Sync closes every frame a fixed
+15 cycles after the beat that decides its length, so legal traffic brings
+close pulses at least 328 cycles apart at any Z. The filter guards the
+frame sequence below, which needs 69 cycles, against a pulse that breaks
+that rule, and the unit bench drives it directly.
 
 Frame processing
 ----------------
