@@ -121,10 +121,14 @@ Checks on the traces (``dv/scripts/check_top.py``):
 * Estimator. The estimator model runs on the LLR trace for every received
   frame, with the lane classes and tables that the firmware wrote, and
   every ESTIMATE read, every STATUS.OUR_REQUEST read and the REQUEST field
-  of every one of our headers must equal its prediction. Where the
-  specification leaves a delay open (the close pulse and lock after a
-  header), the checker tries each value in a narrow range and requires one
-  fixed choice to match the whole run.
+  of every one of our headers must equal its prediction. Every locked frame
+  closes 14 or 15 cycles after the beat that decides its length, as the
+  receive model records it, and the recommender uses the table committed by
+  the update cycle, 55 cycles after the pulse. The delay from the third good
+  header to ``rx_locked`` is not specified, so the checker fits one value
+  from 1 to 16 cycles per segment and requires it to match throughout.
+  EARLY_STOP is taken as sampled between a frame's length decision and its
+  deadline.
 * Rate loop. In follow mode the peer's accepted requests, its target at
   every frame decision and every CURRENT, NEXT and COUNTDOWN it sends are
   compared with the model, and every peer data frame after lock must be
@@ -167,10 +171,13 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
      - DR-06
    * - ``top_rate_e0``, ``top_rate_e2``, ``top_rate_e4``, ``top_rate_e8``
      - Peer at one rate e and requesting e, at an SNR near the rate's
-       threshold (13.0, 12.5, 12.0 and 11.0 dB), with a demapper scale error
-       of 1.3 at e = 2 and 0.8 at e = 4
+       threshold, with a demapper scale error of 1.3 at e = 2 and 0.8 at
+       e = 4. The cases at e = 0, 2 and 8 run at LIFT = 256 (12.9, 12.1 and
+       10.7 dB), because below full size a frame closes only when the next
+       burst arrives and may be stopped before its eighth iteration
      - Iteration counts up to eight and some uncorrectable frames match the
-       model, release at stamp + L(e), our transmitter moves to e
+       model, no frame stopped, release at stamp + L(e), our transmitter
+       moves to e
      - DR-01, DR-03, DR-04, DR-10
    * - ``top_forced_rate``
      - Forced rate 2 by firmware, then 6 during the countdown, a refused
@@ -265,8 +272,9 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
        and back
      - Estimates, OUR_REQUEST and REQUEST bit-exact with the model, the
        peer's accepted requests and countdowns as predicted, every peer
-       frame delivered, frame ends closer than 128 cycles ignored
-     - DR-05, R2-1, CR-5, CR-6
+       frame delivered, no close pulse inside the estimator's 128-cycle
+       spacing
+     - DR-05, R2-1, CR-6
    * - ``top_loop_follow``
      - Follow mode in both directions with scripted peer requests, 14 to 11
        to 14 dB
@@ -418,8 +426,7 @@ at least once.
      - ``top_thru_down_z256``, ``top_thru_up_z256``
    * - Peer rate change made on our request
      - ``top_loop_snr``, ``top_loop_z256``
-   * - Frame end ignored by the estimator's spacing rule
-     - ``top_loop_snr``
+
 
 Not covered here
 ----------------
