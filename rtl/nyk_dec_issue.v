@@ -211,6 +211,46 @@ module nyk_dec_issue #(
     end
   endfunction
 
+  // HAZARD LOOKUP
+  // The scoreboard bit of each candidate column is looked up one cycle ahead,
+  // both for the candidate as it stands and for its successor, so that the
+  // issue decision starts from a flop. The choice between the two follows the
+  // same issue that advances the candidate.
+  reg  [BUFFERS*COLS-1:0] committed;
+  reg  [     BUFFERS-1:0] hazard_reg;
+  reg  [     BUFFERS-1:0] hazard_hold;
+  reg  [     BUFFERS-1:0] hazard_step;
+
+  always @(*) begin
+    committed = {(BUFFERS * COLS) {1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (commit_valid[l]) begin
+        if (commit_used_a[l])
+          committed[pending_index(
+              commit_buffer[l*ID_W+:ID_W], commit_column_a[l*COL_W+:COL_W]
+          )] = 1'b1;
+        if (commit_used_b[l])
+          committed[pending_index(
+              commit_buffer[l*ID_W+:ID_W], commit_column_b[l*COL_W+:COL_W]
+          )] = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin : p_hazard
+      reg [COLS-1:0] kept;
+      reg [COLS-1:0] issued;
+      kept = pending_reg[b*COLS+:COLS] & ~committed[b*COLS+:COLS];
+      issued = ({{(COLS - 1) {1'b0}}, cand_used_a_reg[b]} << cand_column_a_reg[b*COL_W+:COL_W]) |
+          ({{(COLS - 1) {1'b0}}, cand_used_b_reg[b]} << cand_column_b_reg[b*COL_W+:COL_W]);
+      hazard_hold[b] = (cand_used_a_reg[b] & column_bit(kept, cand_column_a_reg[b*COL_W+:COL_W])) |
+          (cand_used_b_reg[b] & column_bit(kept, cand_column_b_reg[b*COL_W+:COL_W]));
+      hazard_step[b] = (next_used_a[b] & column_bit(kept | issued, next_column_a[b*COL_W+:COL_W])) |
+          (next_used_b[b] & column_bit(kept | issued, next_column_b[b*COL_W+:COL_W]));
+    end
+  end
+
   // LANES
   wire [  QADDR_W:0] q_free_0 = lane_q_free[0+:QADDR_W+1];
   wire [  QADDR_W:0] q_free_1 = lane_q_free[QADDR_W+1+:QADDR_W+1];
@@ -230,21 +270,18 @@ module nyk_dec_issue #(
 
   always @(*) begin
     for (b = 0; b < BUFFERS; b = b + 1) begin : p_ready
-      reg hazard;
       reg room;
+      reg room_0;
+      reg room_1;
       reg first;
-      reg [QADDR_W:0] free;
-      hazard = (cand_used_a_reg[b] &
-                column_bit(pending_reg[b*COLS+:COLS], cand_column_a_reg[b*COL_W+:COL_W])) |
-          (cand_used_b_reg[b] &
-           column_bit(pending_reg[b*COLS+:COLS], cand_column_b_reg[b*COL_W+:COL_W]));
+      reg [QADDR_W:0] pairs;
       lane_of[b] = frame_busy[b] ? frame_lane[b] : preferred_lane;
       first = cand_pair_reg[b*PAIR_W+:PAIR_W] == {PAIR_W{1'b0}};
-      free = lane_of[b] ? q_free_1 : q_free_0;
-      room = !first ||
-          (free >= {{(QADDR_W + 1 - PAIR_W) {1'b0}}, cand_pairs_reg[b*PAIR_W+:PAIR_W]} &&
-           !lane_rows_full[lane_of[b]]);
-      ready[b] = decode_active[b] & may_issue[b] & !finished_reg[b] & !hazard & room;
+      pairs = {{(QADDR_W + 1 - PAIR_W) {1'b0}}, cand_pairs_reg[b*PAIR_W+:PAIR_W]};
+      room_0 = q_free_0 >= pairs && !lane_rows_full[0];
+      room_1 = q_free_1 >= pairs && !lane_rows_full[1];
+      room = !first || (lane_of[b] ? room_1 : room_0);
+      ready[b] = decode_active[b] & may_issue[b] & !finished_reg[b] & !hazard_reg[b] & room;
     end
   end
 
@@ -409,6 +446,14 @@ module nyk_dec_issue #(
         cand_last_of_group_reg[b]            <= next_last_of_group[b];
         cand_last_of_iteration_reg[b]        <= next_last_of_iteration[b];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (rst || decode_start[b]) hazard_reg[b] <= 1'b0;
+      else if (go && select == b[ID_W-1:0]) hazard_reg[b] <= hazard_step[b];
+      else hazard_reg[b] <= hazard_hold[b];
     end
   end
 
