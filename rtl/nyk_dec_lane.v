@@ -100,6 +100,8 @@ module nyk_dec_lane #(
   // converged, so that the decision is known when that row's first pair
   // reaches the write register.
   localparam GAP_W = 2;
+  localparam GROUP_LANES = 8;
+  localparam GROUPS = (LIFT + GROUP_LANES - 1) / GROUP_LANES;
   localparam [GAP_W-1:0] DECISION_GAP = 2;
 
   integer lane_index;
@@ -345,7 +347,6 @@ module nyk_dec_lane #(
   reg                wb2_last_reg;
   reg                wb2_first_row_reg;
   reg  [   ID_W-1:0] wb2_buffer_reg;
-  reg  [ PAIR_W-1:0] wb2_pair_reg;
   reg                wb2_used_a_reg;
   reg                wb2_used_b_reg;
   reg  [  COL_W-1:0] wb2_column_a_reg;
@@ -354,21 +355,39 @@ module nyk_dec_lane #(
   reg  [ WORD_W-1:0] wb2_word_b_reg;
   reg  [SHIFT_W-1:0] wb2_shift_a_reg;
   reg  [SHIFT_W-1:0] wb2_shift_b_reg;
-  reg                wb2_q_bypass_reg;
+  wire [       GROUPS-1:0] wb2_q_bypass;
+  wire [GROUPS*PAIR_W-1:0] wb2_pair;
 
   wire               wb1_q_written = q_write_valid && q_write_address == wb1_q_address_reg;
+
+  // The bypass select and the pair are held in one flop for each group of
+  // eight lanes, because a single flop would drive every bit of the word.
+  // The copies are kept so that synthesis does not join them again.
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      (* keep *) reg              wb2_q_bypass_reg;
+      (* keep *) reg [PAIR_W-1:0] wb2_pair_reg;
+
+      always @(posedge clk) begin
+        wb2_q_bypass_reg <= wb1_q_written;
+        wb2_pair_reg     <= wb1_pair_reg;
+      end
+
+      assign wb2_q_bypass[group] = wb2_q_bypass_reg;
+      assign wb2_pair[group*PAIR_W+:PAIR_W] = wb2_pair_reg;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) wb2_valid_reg <= 1'b0;
     else wb2_valid_reg <= wb1_valid_reg;
-    wb2_q_bypass_reg  <= wb1_q_written;
     wb2_write_reg     <= wb1_write_reg;
     wb2_first_reg     <= wb1_first_reg;
     wb2_row_end_reg   <= wb1_row_end_reg;
     wb2_last_reg      <= wb1_last_reg;
     wb2_first_row_reg <= wb1_row_reg == {ROW_W{1'b0}};
     wb2_buffer_reg    <= wb1_buffer_reg;
-    wb2_pair_reg      <= wb1_pair_reg;
     wb2_used_a_reg    <= pair_used_a;
     wb2_used_b_reg    <= pair_used_b;
     wb2_column_a_reg  <= pair_column_a;
@@ -386,7 +405,6 @@ module nyk_dec_lane #(
   wire wb1_message_merging = merge_valid && merge_entry == wb1_entry_reg;
   wire wb1_message_arriving = result_valid && result_entry == wb1_entry_reg;
   reg [WBMSG_W*LIFT-1:0] message_reg;
-  wire [QWORD_W*LIFT-1:0] q_data = wb2_q_bypass_reg ? q_previous_data : q_read_data;
 
   always @(posedge clk) begin
     if (wb1_valid_reg && wb1_first_reg) begin
@@ -399,8 +417,6 @@ module nyk_dec_lane #(
   // WRITE-BACK STAGE 2: P = sat(Q + R_new)
   // Pairs of a frame that converged in an earlier iteration are dropped here.
   wire write_effective = wb2_valid_reg & wb2_write_reg & ~early_stopped[wb2_buffer_reg];
-  wire [EDGE_W-1:0] edge_a = {wb2_pair_reg, 1'b0};
-  wire [EDGE_W-1:0] edge_b = {wb2_pair_reg, 1'b1};
 
   reg [POST_W*LIFT-1:0] post_a_next;
   reg [POST_W*LIFT-1:0] post_b_next;
@@ -418,16 +434,19 @@ module nyk_dec_lane #(
     reg negative_b;
     reg [POST_W:0] wide_a;
     reg [POST_W:0] wide_b;
+    reg [PAIR_W-1:0] pair;
     for (lane_index = 0; lane_index < LIFT; lane_index = lane_index + 1) begin
-      q_word = q_data[lane_index*QWORD_W+:QWORD_W];
+      q_word = wb2_q_bypass[lane_index/GROUP_LANES] ?
+          q_previous_data[lane_index*QWORD_W+:QWORD_W] : q_read_data[lane_index*QWORD_W+:QWORD_W];
+      pair = wb2_pair[(lane_index/GROUP_LANES)*PAIR_W+:PAIR_W];
       message = message_reg[lane_index*WBMSG_W+:WBMSG_W];
       q_a = q_word[Q_A_LSB+:POST_W];
       q_b = q_word[Q_B_LSB+:POST_W];
       hard_old_a[lane_index] = q_word[HARD_A_BIT];
       hard_old_b[lane_index] = q_word[HARD_B_BIT];
-      mag_a = (message[INDEX_LSB+:EDGE_W] == edge_a) ? message[MIN2_LSB+:MAG_W] :
+      mag_a = (message[INDEX_LSB+:EDGE_W] == {pair, 1'b0}) ? message[MIN2_LSB+:MAG_W] :
           message[MIN1_LSB+:MAG_W];
-      mag_b = (message[INDEX_LSB+:EDGE_W] == edge_b) ? message[MIN2_LSB+:MAG_W] :
+      mag_b = (message[INDEX_LSB+:EDGE_W] == {pair, 1'b1}) ? message[MIN2_LSB+:MAG_W] :
           message[MIN1_LSB+:MAG_W];
       negative_a = message[SIGN_BIT] ^ q_a[POST_W-1];
       negative_b = message[SIGN_BIT] ^ q_b[POST_W-1];
