@@ -95,7 +95,7 @@ module nyk_dec_check #(
 
   wire [  ROW_W-1:0] lookup_row = check_start ? {ROW_W{1'b0}} : row_reg;
   wire [ PAIR_W-1:0] lookup_pair = check_start ? {PAIR_W{1'b0}} : pair_reg;
-  wire [  ROW_W-1:0] last_row = CORE_ROWS - 1'b1 + (check_start ? check_rate : rate_reg);
+  wire [  ROW_W-1:0] last_row = CORE_ROWS - 1'b1 + rate_reg;
   wire               request = check_start | busy_reg;
   wire [   COLS-1:0] counted = check_start ? {COLS{1'b0}} : counted_reg;
 
@@ -136,7 +136,9 @@ module nyk_dec_check #(
   );
 
   wire row_ends = lookup_pair + 1'b1 == row_pairs;
-  wire check_ends = row_ends && lookup_row == last_row;
+  // Row 0 is never the last row, so the start cycle needs no rate and the
+  // rate port only loads rate_reg.
+  wire check_ends = row_ends && !check_start && row_reg == last_row;
   function column_bit;
     input [COLS-1:0] vector;
     input [COL_W-1:0] column;
