@@ -46,8 +46,11 @@ top is synthesized in one run.
 Results
 -------
 
-The design meets 600 MHz. The run with the sequenced estimator (third run)
-meets the clock with 5 ps to spare over the whole design, across the units.
+The design meets 600 MHz. The latest run, after the issue and write-back
+changes at the end of this note, meets the clock with 3 ps to spare. The
+figures in this section are those of the run with the sequenced estimator
+(third run), which met the clock with 5 ps to spare over the whole design,
+across the units.
 Its latest path is inside ``nyk_csr``, from ``increment_reg[9][0]`` to
 ``g_counter[9].event_counter.count_reg[0]``, which was already at +4.8 ps in
 the earlier runs.
@@ -238,8 +241,118 @@ With the issue stage synthesized on its own, its latest path into
 ``pending_reg`` went from +58 ps to +147 ps by the estimate. ``nyk_out`` was
 then changed like the check engine. It registers the hard decisions of
 ``out_rd_post`` ahead of its rotation and starts its reads one cycle earlier,
-so its beats leave at the same cycle as before. The whole design has not been
-synthesized again since, so the figures above are not yet updated.
+so its beats leave at the same cycle as before.
+
+Issue and write-back paths
+--------------------------
+
+The ``make synth`` run after the border changes missed the clock by 13 ps,
+with 469,356 cells, 88,569 registers and 169,179 um2. Its latest paths were in
+``nyk_dec``:
+
+* the issue decision, from ``u_issue.cand_column_a_reg[8]`` through the
+  scoreboard lookup of the candidate column to
+  ``u_issue.cand_iteration_reg[15]``, -12.5 ps in 24 cells,
+* the write-back sum, from ``g_lane[0].u_lane.wb2_q_bypass_reg`` through the
+  choice of Q and the saturating sum to ``wr_post_a``, -11.7 ps.
+
+We then changed the decoder as follows. No schedule cycle moves and every
+port keeps its values.
+
+* The issue stage holds a hazard flop per frame. In the cycle before, it
+  looks up the scoreboard after that cycle's commits and sets, both for the
+  candidate as it stands and for its successor, and the issue that advances
+  the candidate picks between the two. The queue room is also compared for
+  both lanes before the lane choice.
+* Each write lane holds the bypass select of Q and the pair index in one flop
+  for each group of eight lanes of the word, 32 copies at ``LIFT`` = 256.
+  The copies have the ``keep`` attribute, because synthesis would otherwise
+  join them again.
+* The check engine ends a check by its registered rate. Row 0 is never the
+  last row, so the cycle of ``check_start`` needs no rate and ``check_rate``
+  loads only ``rate_reg``.
+
+The ``make synth`` run that followed meets 600 MHz with 3 ps to spare over
+the whole design. Its latest path is in ``nyk_csr``, from
+``increment_reg[7][0]`` to ``g_counter[7].event_counter.snapshot_value[7]``
+(29 cells, +2.5 ps). The top has 472,797 cells, 88,868 registers and
+169,466 um2, which is 3,441 cells, 299 registers and 287 um2 more than the
+run before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst slack (ps)
+     - Worst path
+   * - ``nyk_enc``
+     - 22,478
+     - 3,262
+     - 4,251
+     - +9.3
+     - ``parity_engine.rotator.g_stage[1].valid_reg`` to
+       ``parity_engine.pivot_reg[159]``
+   * - ``nyk_sync``
+     - 24,807
+     - 8,984
+     - 4,237
+     - -1.3
+     - port border ``col_valid``
+   * - ``nyk_buf``
+     - 67,477
+     - 11,010
+     - 44,163
+     - -7.3
+     - port border ``chk_rd_post_a``
+   * - ``nyk_dec``
+     - 331,183
+     - 60,121
+     - 113,085
+     - -14.1
+     - port border ``check_uncorrectable``. Inside the unit +7.1, from
+       ``u_check.s1_column_a_reg[1]`` to ``u_check.align_a_reg[2][7]``
+       (21 cells)
+   * - ``nyk_est``
+     - 16,130
+     - 3,119
+     - 2,243
+     - +6.0
+     - ``u_frame.step_reg[0]`` to
+       ``u_frame.u_near_variance.difference_reg[15]``
+   * - ``nyk_out``
+     - 4,919
+     - 923
+     - 669
+     - +5.4
+     - ``rot_shift`` to ``read_shift_reg[0]``
+   * - ``nyk_csr``
+     - 5,803
+     - 1,449
+     - 817
+     - +2.5
+     - ``increment_reg[7][0]`` to
+       ``g_counter[7].event_counter.snapshot_value[7]``
+   * - Top (``nyk_fec``)
+     - 472,797
+     - 88,868
+     - 169,466
+     - +3
+     - in ``nyk_csr``, as above
+
+Neither decoder path is among the four latest register paths of ``nyk_dec``
+any more. The latest of those is in the check engine's read alignment, which
+did not change, and the next ones have +30.3 ps and more. ``check_rate`` is no
+longer among the latest port paths of ``nyk_buf``.
+
+The other decoder borders did not improve. ``check_uncorrectable`` stays at
+-14.1 ps, ``check_bits`` went from -9.0 to -11.5 ps and
+``decode_done_stopped`` from -0.8 to -6.9 ps. Each is driven by a flop that
+has no other reader, so a copy of the flop cannot help. Their receivers are in
+``nyk_out``, ``nyk_csr`` and ``nyk_buf``, and in the whole design these paths
+have at least the +3 ps of the whole.
 
 What is left out
 ----------------
