@@ -62,96 +62,100 @@ module nyk_buf_checker #(
 
   wire [BUFFERS-1:0] closed_mask = decode_mask | wait_mask | check_mask | release_mask;
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
+
   // STATES
   for (genvar b = 0; b < BUFFERS; b++) begin : g_state
     one_state :
-    assert property (@(posedge clk) disable iff (rst) $onehot(
+    assert property (@(posedge clk) disable iff ($sampled(rst)) $onehot(
         {free_mask[b], fill_mask[b], decode_mask[b], wait_mask[b], check_mask[b], release_mask[b]}
     ))
     else $error("buffer %0d is not in exactly one state", b);
 
     decoded_by_check_slot :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         !(check_match[b] && decode_mask[b] && !done_hit[b]))
     else $error("buffer %0d still decoding at its check slot", b);
 
     released_by_release_time :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         !(free_match[b] && (decode_mask[b] || wait_mask[b] || check_mask[b])))
     else $error("buffer %0d not in RELEASE at its release time", b);
   end
 
   closed_at_most_three :
-  assert property (@(posedge clk) disable iff (rst) $countones(closed_mask) <= `NYK_SLOTS)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) $countones(closed_mask) <= `NYK_SLOTS)
   else $error("more than three buffers hold closed frames");
 
   slot_free_at_close :
-  assert property (@(posedge clk) disable iff (rst) |enter_decode |-> !(&slot_busy_reg))
+  assert property (@(posedge clk) disable iff ($sampled(rst)) |enter_decode |-> !(&slot_busy_reg))
   else $error("frame closed with every decode slot taken");
 
   // WRITES ONLY FROM THE OWNER
   col_to_fill :
-  assert property (@(posedge clk) disable iff (rst) col_valid |-> fill_mask[col_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) col_valid |-> fill_mask[col_buffer])
   else $error("column written to buffer %0d, which is not in FILL", col_buffer);
 
   col_in_range :
-  assert property (@(posedge clk) disable iff (rst) col_valid |-> col_index < `NYK_BASE_COLS)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) col_valid |-> col_index < `NYK_BASE_COLS)
   else $error("column index %0d out of range", col_index);
 
   close_of_fill :
-  assert property (@(posedge clk) disable iff (rst) close_valid |-> fill_mask[close_buffer] && close_rate <= `NYK_RATE_MAX)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) close_valid |-> fill_mask[close_buffer] && close_rate <= `NYK_RATE_MAX)
   else $error("close of buffer %0d not in FILL or with a bad rate", close_buffer);
 
   abort_of_fill :
-  assert property (@(posedge clk) disable iff (rst) abort_valid |-> fill_mask[abort_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) abort_valid |-> fill_mask[abort_buffer])
   else $error("abort of buffer %0d not in FILL", abort_buffer);
 
   close_or_abort :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       close_valid && abort_valid |-> close_buffer != abort_buffer)
   else $error("close and abort of one buffer in one cycle");
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     lane_to_decode :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         dec_wr_valid[lane] |-> decode_mask[dec_wr_buffer[lane*`NYK_BUF_ID_W+:`NYK_BUF_ID_W]])
     else $error("write lane %0d to a buffer not in DECODE", lane);
   end
 
   lanes_apart :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       &dec_wr_valid |-> dec_wr_buffer[0+:`NYK_BUF_ID_W] != dec_wr_buffer[`NYK_BUF_ID_W+:`NYK_BUF_ID_W])
   else $error("both write lanes on one buffer");
 
   done_of_decode :
-  assert property (@(posedge clk) disable iff (rst) decode_done |-> decode_mask[decode_done_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) decode_done |-> decode_mask[decode_done_buffer])
   else $error("decode_done for buffer %0d not in DECODE", decode_done_buffer);
 
   done_of_check :
-  assert property (@(posedge clk) disable iff (rst) check_done |-> check_mask[check_done_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) check_done |-> check_mask[check_done_buffer])
   else $error("check_done for buffer %0d not in CHECK", check_done_buffer);
 
   // READS ONLY BY THE OWNER
   dec_read_owner :
-  assert property (@(posedge clk) disable iff (rst) dec_rd_valid |-> decode_mask[dec_rd_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) dec_rd_valid |-> decode_mask[dec_rd_buffer])
   else $error("decoder read of buffer %0d not in DECODE", dec_rd_buffer);
 
   chk_read_owner :
-  assert property (@(posedge clk) disable iff (rst) chk_rd_valid |-> $onehot(check_mask))
+  assert property (@(posedge clk) disable iff ($sampled(rst)) chk_rd_valid |-> $onehot(check_mask))
   else $error("check read with no single buffer in CHECK");
 
   out_read_owner :
-  assert property (@(posedge clk) disable iff (rst) out_rd_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) out_rd_valid |-> $onehot(
       release_mask
   ) && out_rd_column < `NYK_INFO_COLS)
   else $error("output read with no single buffer in RELEASE or past the information columns");
 
   check_start_state :
-  assert property (@(posedge clk) disable iff (rst) check_start |-> check_mask[check_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) check_start |-> check_mask[check_buffer])
   else $error("check_start for a buffer not in CHECK");
 
   release_start_state :
-  assert property (@(posedge clk) disable iff (rst) release_start |-> release_mask[release_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) release_start |-> release_mask[release_buffer])
   else $error("release_start for a buffer not in RELEASE");
 
   // RELEASE ORDER
@@ -189,7 +193,7 @@ module nyk_buf_checker #(
     end
 
     leaves_in_order :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         free_fire[b] |-> sequence_number[b] == leave_count && stamps_ahead)
     else $error("buffer %0d left out of stamp order", b);
   end
@@ -213,27 +217,27 @@ module nyk_buf_checker #(
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_timing
     deadline_time :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         decode_deadline[b] |-> time_now == release_time[b] - DEADLINE_LEAD)
     else $error("decode_deadline of buffer %0d off its time", b);
 
     deadline_given :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         decode_mask[b] && time_now == release_time[b] - DEADLINE_LEAD |-> decode_deadline[b])
     else $error("no decode_deadline for buffer %0d", b);
 
     check_time :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         check_start && check_buffer == b |-> time_now == release_time[b] - CHECK_LEAD)
     else $error("check_start of buffer %0d off its time", b);
 
     release_time_check :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         release_start && release_buffer == b |-> time_now == release_time[b] - RELEASE_LEAD)
     else $error("release_start of buffer %0d off its time", b);
 
     free_after_release :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         release_mask[b] && time_now == release_time[b] |=> free_mask[b])
     else $error("buffer %0d not FREE after its release time", b);
   end
@@ -253,13 +257,13 @@ module nyk_buf_checker #(
   else $error("pulse right after reset");
 
   fill_grant_known :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !$isunknown(
       {fill_grant, check_start, release_start}
   ))
   else $error("unknown control output");
 
   fill_grant_free :
-  assert property (@(posedge clk) disable iff (rst) fill_grant |-> fill_start && free_mask[fill_buffer])
+  assert property (@(posedge clk) disable iff ($sampled(rst)) fill_grant |-> fill_start && free_mask[fill_buffer])
   else $error("grant of a buffer that is not FREE");
 
 endmodule

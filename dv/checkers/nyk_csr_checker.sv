@@ -36,15 +36,19 @@ module nyk_csr_checker (
   a_valid_reset :
   assert property (@(posedge clk) rst |-> !s_axil_bvalid && !s_axil_rvalid && !irq);
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
+
   // MASTER RULES
   a_aw_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
@@ -52,20 +56,20 @@ module nyk_csr_checker (
   ));
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ));
 
   // SLAVE RULES
   a_b_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -73,16 +77,16 @@ module nyk_csr_checker (
   ));
 
   a_resp_legal :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       (s_axil_bvalid |-> s_axil_bresp[0] == 1'b0 && s_axil_bresp != 2'b11) and
       (s_axil_rvalid |-> s_axil_rresp[0] == 1'b0 && s_axil_rresp != 2'b11));
 
   // One write and one read outstanding
   a_one_write :
-  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> !s_axil_arready);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_axil_rvalid |-> !s_axil_arready);
 
   // Each response follows its own request
   reg [1:0] writes_open;
@@ -106,28 +110,28 @@ module nyk_csr_checker (
   always @(*) writes_open = (addresses_open < data_open) ? addresses_open : data_open;
 
   a_b_after_request :
-  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> writes_open == 2'd1);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_axil_bvalid |-> writes_open == 2'd1);
 
   a_r_after_request :
-  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> reads_open == 2'd1);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_axil_rvalid |-> reads_open == 2'd1);
 
   a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       addresses_open <= 2'd1 && data_open <= 2'd1 && reads_open <= 2'd1);
 
   // INTERRUPT AND SHADOWS
   a_irq_follows :
-  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> irq == $past(irq_pending));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !$past(rst) |-> irq == $past(irq_pending));
 
   a_tables_on_commit :
-  assert property (@(posedge clk) disable iff (rst) !commit_tables |=> $stable(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !commit_tables |=> $stable(
       cfg_threshold
   ) && $stable(
       cfg_hysteresis
   ));
 
   a_forced_rate_legal :
-  assert property (@(posedge clk) disable iff (rst) cfg_forced_rate <= `NYK_RATE_MAX);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) cfg_forced_rate <= `NYK_RATE_MAX);
 
   // COVER
   c_write_together :

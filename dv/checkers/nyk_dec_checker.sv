@@ -80,34 +80,38 @@ module nyk_dec_checker (
     end
   end
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
+
   // SCOREBOARD
   read_after_write_a :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       dec_rd_valid && issue_used_a |-> !owed_a[word_index(
       dec_rd_buffer, dec_rd_word_a
   )]);
 
   read_after_write_b :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       dec_rd_valid && issue_used_b |-> !owed_b[word_index(
       dec_rd_buffer, dec_rd_word_b
   )]);
 
   // OWNERSHIP
   lanes_apart :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       &dec_wr_valid |-> dec_wr_buffer[0+:ID_W] != dec_wr_buffer[ID_W+:ID_W]);
 
   write_lane0_in_decode :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       dec_wr_valid[0] |-> decode_active[dec_wr_buffer[0+:ID_W]] && decoding[dec_wr_buffer[0+:ID_W]]);
 
   write_lane1_in_decode :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       dec_wr_valid[1] |-> decode_active[dec_wr_buffer[ID_W+:ID_W]] && decoding[dec_wr_buffer[ID_W+:ID_W]]);
 
   read_in_decode :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       dec_rd_valid |-> decode_active[dec_rd_buffer] && decoding[dec_rd_buffer]);
 
   // DECODE SLOTS
@@ -116,7 +120,7 @@ module nyk_dec_checker (
   for (genvar b = 0; b < BUFFERS; b++) begin : g_slot
     for (genvar c = b + 1; c < BUFFERS; c++) begin : g_other
       slots_apart :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff ($sampled(rst))
           decode_active[b] && decode_active[c] |->
           decode_slot[b*SLOT_W+:SLOT_W] != decode_slot[c*SLOT_W+:SLOT_W]);
     end
@@ -124,11 +128,11 @@ module nyk_dec_checker (
 
   // FRAME HANDSHAKES
   done_once :
-  assert property (@(posedge clk) disable iff (rst) decode_done |-> decoding[decode_done_buffer]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) decode_done |-> decoding[decode_done_buffer]);
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_start
     start_when_idle :
-    assert property (@(posedge clk) disable iff (rst) decode_start[b] |-> !decoding[b]);
+    assert property (@(posedge clk) disable iff ($sampled(rst)) decode_start[b] |-> !decoding[b]);
   end
 
   // Every write lands and decode_done follows within the 30 cycles between the
@@ -157,7 +161,7 @@ module nyk_dec_checker (
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_deadline
     done_by_check_slot :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         past_deadline[b] && decoding[b] |-> deadline_age[b] <= DEADLINE_CYCLES);
   end
 
@@ -169,10 +173,10 @@ module nyk_dec_checker (
   end
 
   check_in_time :
-  assert property (@(posedge clk) disable iff (rst) check_start |-> ##[1:CHECK_CYCLES] check_done);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) check_start |-> ##[1:CHECK_CYCLES] check_done);
 
   check_done_matches :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       check_done |-> check_done_buffer == checking_buffer);
 
 endmodule

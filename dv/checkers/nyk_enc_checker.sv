@@ -70,9 +70,13 @@ module nyk_enc_checker #(
   assert property (@(posedge clk) s_info_tready |-> (slot_state_0 == SLOT_FREE ||
                                                      slot_state_1 == SLOT_FREE));
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
+
   // The source must hold a beat that was not taken.
   a_source_holds :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       s_info_tvalid && !s_info_tready |=> s_info_tvalid && $stable(
       s_info_tdata
   ) && $stable(
@@ -96,47 +100,47 @@ module nyk_enc_checker #(
   end
 
   a_valid_rises :
-  assert property (@(posedge clk) disable iff (rst) cycles_since_reset == 7'd64 |-> valid_seen);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) cycles_since_reset == 7'd64 |-> valid_seen);
 
   generate
     if (LIFT == 256) begin : g_gapless
       a_gapless :
-      assert property (@(posedge clk) disable iff (rst) valid_seen |-> m_code_valid);
+      assert property (@(posedge clk) disable iff ($sampled(rst)) valid_seen |-> m_code_valid);
     end
   endgenerate
 
   // BUFFER OWNERSHIP
   a_one_sending :
-  assert property (@(posedge clk) disable iff (rst) !(slot_state_0 == SLOT_SENDING && slot_state_1 == SLOT_SENDING));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !(slot_state_0 == SLOT_SENDING && slot_state_1 == SLOT_SENDING));
 
   a_one_encoding :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       !(slot_state_0 == SLOT_ENCODING && slot_state_1 == SLOT_ENCODING));
 
   a_legal_state :
-  assert property (@(posedge clk) disable iff (rst) slot_state_0 <= 3'd4 && slot_state_1 <= 3'd4);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) slot_state_0 <= 3'd4 && slot_state_1 <= 3'd4);
 
   a_input_writes_free :
-  assert property (@(posedge clk) disable iff (rst) input_wr_enable |-> state_of(input_wr_addr >= INFO_WORDS, slot_state_0, slot_state_1) == SLOT_FREE);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) input_wr_enable |-> state_of(input_wr_addr >= INFO_WORDS, slot_state_0, slot_state_1) == SLOT_FREE);
 
   a_engine_reads_own :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       engine_info_rd |-> (engine_info_addr >= INFO_WORDS) == engine_slot &&
       state_of(engine_slot, slot_state_0, slot_state_1) == SLOT_ENCODING);
 
   a_parity_writes_own :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       parity_wr_enable |-> (parity_wr_addr >= PARITY_COLS) == engine_slot &&
       state_of(engine_slot, slot_state_0, slot_state_1) == SLOT_ENCODING);
 
   a_line_reads_sending :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       (line_info_rd || line_parity_rd) |-> !line_frame_fill &&
       state_of(line_frame_slot, slot_state_0, slot_state_1) == SLOT_SENDING);
 
   // The stores are not a power of two deep, so every address must stay in range.
   a_store_address_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       (input_wr_enable |-> input_wr_addr < 2 * INFO_WORDS) and
       (engine_info_rd |-> engine_info_addr < 2 * INFO_WORDS) and
       (parity_wr_enable |-> parity_wr_addr < 2 * PARITY_COLS));
@@ -144,20 +148,20 @@ module nyk_enc_checker #(
   // PARITY ENGINE
   // A job has a fixed length; its datapath must be finished when it ends.
   a_encode_in_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       engine_timer_end |-> engine_phase == PHASE_DONE);
 
   a_engine_slot_encoding :
-  assert property (@(posedge clk) disable iff (rst) engine_active |-> state_of(engine_slot, slot_state_0, slot_state_1) == SLOT_ENCODING);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) engine_active |-> state_of(engine_slot, slot_state_0, slot_state_1) == SLOT_ENCODING);
 
   a_row_has_edges :
-  assert property (@(posedge clk) disable iff (rst) engine_core_issue |-> engine_row_pairs != 4'd0);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) engine_core_issue |-> engine_row_pairs != 4'd0);
 
   // The back substitution assumes columns 25..27 form the dual diagonal with
   // shift 0 and that column 24 is one circulant or three with a cancelling pair.
   wire [5:0] dual_column = engine_edge_column;
   a_dual_diagonal :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       engine_core_issue && engine_edge_used && dual_column > 6'd24 && dual_column < 6'd28 |->
       engine_edge_shift == 8'd0 &&
       (engine_row[1:0] == dual_column[1:0] - 2'd1 || engine_row[1:0] == dual_column[1:0]));
@@ -173,7 +177,7 @@ module nyk_enc_checker #(
       (engine_pivot_present[2] && engine_pivot_present[3] && engine_pivot_shift_2 == engine_pivot_shift_3);
 
   a_pivot_column :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       engine_phase == PHASE_SOLVE |-> pivot_count == 3'd1 || (pivot_count == 3'd3 && pivot_pair));
 
   // RATE COUNTDOWN
@@ -198,33 +202,33 @@ module nyk_enc_checker #(
   end
 
   a_event_one_kind :
-  assert property (@(posedge clk) disable iff (rst) !(ev_frame_sent && ev_fill_sent));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !(ev_frame_sent && ev_fill_sent));
 
   a_countdown_steps :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       frame_started && last_pending && last_countdown != 2'd0 |->
       frame_current == last_current && frame_next == last_next &&
       frame_countdown == last_countdown - 2'd1 && frame_pending);
 
   a_change_applies :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       frame_started && last_pending && last_countdown == 2'd0 |-> frame_current == last_next);
 
   a_no_change_keeps :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       frame_started && !last_pending |-> frame_current == last_current);
 
   a_announce_shape :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       frame_started && frame_pending && !(last_pending && last_countdown != 2'd0) |->
       frame_countdown == `NYK_COUNTDOWN_START && frame_next != frame_current);
 
   a_idle_shape :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       frame_started && !frame_pending |-> frame_next == frame_current && frame_countdown == 2'd0);
 
   a_rates_legal :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       frame_current <= `NYK_RATE_MAX && frame_next <= `NYK_RATE_MAX);
 
   // COVER

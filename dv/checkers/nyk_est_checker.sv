@@ -84,19 +84,23 @@ module nyk_est_checker #(
 
   wire running = !rst && !after_reset;
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
+
   // FRAME END SPACING
   ignored_pulse_seen :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff ($sampled(rst))
       frame_end && rx_locked && closed_once && since_close < CLOSE_SPACING_MIN);
 
   // ESTIMATE LATENCY
   update_after_close :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       estimate_update |-> closed_once && since_close <= LATENCY_MAX)
   else $error("estimate_update %0d cycles after the last honoured pulse", since_close);
 
   frame_done_in_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       closed_once && since_close > LATENCY_MAX |-> !frame_busy && !result_valid)
   else $error("frame processing still running %0d cycles after the pulse", since_close);
 
@@ -105,17 +109,17 @@ module nyk_est_checker #(
   else $error("estimate_update without a frame result");
 
   snapshot_when_idle :
-  assert property (@(posedge clk) disable iff (rst) snapshot_valid |-> !frame_busy)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) snapshot_valid |-> !frame_busy)
   else $error("snapshot taken while the previous frame is in process");
 
   // OUTPUTS AFTER RESET
   outputs_after_reset :
-  assert property (@(posedge clk) disable iff (rst) after_reset |->
+  assert property (@(posedge clk) disable iff ($sampled(rst)) after_reset |->
       !estimate_update && !estimate_valid && estimate == '0 && our_request == RATE_LOWEST)
   else $error("estimator outputs not at their reset values");
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !$isunknown(
       {estimate_update, estimate_valid, our_request, estimate}
   ))
   else $error("estimator output unknown");
@@ -126,7 +130,7 @@ module nyk_est_checker #(
   else $error("estimate changed without estimate_update");
 
   valid_rises_on_update :
-  assert property (@(posedge clk) disable iff (rst) $rose(estimate_valid) |-> estimate_update)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) $rose(estimate_valid) |-> estimate_update)
   else $error("estimate_valid rose without an estimate");
 
   request_changes_after_update :
@@ -135,16 +139,16 @@ module nyk_est_checker #(
   else $error("our_request changed without an estimate");
 
   request_legal :
-  assert property (@(posedge clk) disable iff (rst) our_request <= RATE_LOWEST)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) our_request <= RATE_LOWEST)
   else $error("our_request %0d above 8", our_request);
 
   // LOCK
   unlocked_request :
-  assert property (@(posedge clk) disable iff (rst) !rx_locked |-> our_request == RATE_LOWEST)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !rx_locked |-> our_request == RATE_LOWEST)
   else $error("our_request %0d while unlocked", our_request);
 
   unlocked_invalid :
-  assert property (@(posedge clk) disable iff (rst) !rx_locked |-> !estimate_valid)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !rx_locked |-> !estimate_valid)
   else $error("estimate_valid high while unlocked");
 
   // BEAT COUNTER SATURATION
@@ -159,7 +163,7 @@ module nyk_est_checker #(
   else $error("beat counter wrapped past %0d", BEAT_LIMIT);
 
   beats_clear_unlocked :
-  assert property (@(posedge clk) disable iff (rst) !rx_locked |-> ##4 window_beats == '0)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !rx_locked |-> ##4 window_beats == '0)
   else $error("beat counter not held at zero out of lock");
 
   // BIN TOTAL
@@ -175,7 +179,7 @@ module nyk_est_checker #(
   always_comb snapshot_total = bin_total(snapshot_bins);
 
   snapshot_complete :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       snapshot_valid && snapshot_beats != BEAT_LIMIT |->
       snapshot_total == LANES * int'(snapshot_beats))
   else $error("snapshot bins add up to %0d for %0d beats", snapshot_total, snapshot_beats);
@@ -185,7 +189,7 @@ module nyk_est_checker #(
   always_comb track_value = int'($signed(track));
 
   track_in_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       track_value >= -TRACK_LIMIT && track_value <= TRACK_LIMIT)
   else $error("scale tracker %0d outside its range", track_value);
 

@@ -34,45 +34,48 @@ module nyk_out_checker #(
   assert property (@(posedge clk) rst |-> !m_info_tvalid && !m_info_tlast)
   else $error("m_info_tvalid high in reset");
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
   valid_known :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown({m_info_tvalid, m_info_tlast}))
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !$isunknown({m_info_tvalid, m_info_tlast}))
   else $error("m_info_tvalid or m_info_tlast unknown");
 
   data_known :
-  assert property (@(posedge clk) disable iff (rst) m_info_tvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_info_tvalid |-> !$isunknown(
       {m_info_tdata, m_info_tuser}
   ))
   else $error("m_info data unknown on a valid beat");
 
   last_with_valid :
-  assert property (@(posedge clk) disable iff (rst) m_info_tlast |-> m_info_tvalid)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_info_tlast |-> m_info_tvalid)
   else $error("m_info_tlast without m_info_tvalid");
 
   beats_contiguous :
-  assert property (@(posedge clk) disable iff (rst) m_info_tvalid && !m_info_tlast |=> m_info_tvalid)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_info_tvalid && !m_info_tlast |=> m_info_tvalid)
   else $error("gap inside a frame");
 
   user_stable :
-  assert property (@(posedge clk) disable iff (rst) m_info_tvalid && !m_info_tlast |=> $stable(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_info_tvalid && !m_info_tlast |=> $stable(
       m_info_tuser
   ))
   else $error("m_info_tuser changed inside a frame");
 
   // RELEASE TIMING
   first_beat_on_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       release_start && !release_fill |-> ##FIRST_BEAT m_info_tvalid && !$past(
       m_info_tvalid
   ))
   else $error("first beat not %0d cycles after release_start", FIRST_BEAT);
 
   last_beat_on_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       release_start && !release_fill |-> ##(FIRST_BEAT + FRAME_BEATS - 1) m_info_tlast)
   else $error("last beat not at the release time");
 
   beat_after_release :
-  assert property (@(posedge clk) disable iff (rst) m_info_tvalid && !$past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_info_tvalid && !$past(
       m_info_tvalid
   ) |-> $past(
       release_start && !release_fill, FIRST_BEAT
@@ -80,16 +83,16 @@ module nyk_out_checker #(
   else $error("frame started without a release");
 
   fill_is_silent :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       release_start && release_fill |-> ##1 !m_info_tvalid [* (FIRST_BEAT + FRAME_BEATS)])
   else $error("beats sent for a fill frame");
 
   delivered_with_last :
-  assert property (@(posedge clk) disable iff (rst) ev_frame_delivered == m_info_tlast)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ev_frame_delivered == m_info_tlast)
   else $error("ev_frame_delivered not with the last beat");
 
   uncorrectable_event :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       ev_frame_uncorrectable == (m_info_tlast && m_info_tuser[`NYK_TUSER_W-1]))
   else $error("ev_frame_uncorrectable does not follow the flag");
 
@@ -102,12 +105,12 @@ module nyk_out_checker #(
   end
 
   frame_length :
-  assert property (@(posedge clk) disable iff (rst) m_info_tlast |-> beat_count == FRAME_BEATS - 1)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_info_tlast |-> beat_count == FRAME_BEATS - 1)
   else $error("frame of %0d beats", beat_count + 1);
 
   // READS
   rotation_in_range :
-  assert property (@(posedge clk) disable iff (rst) out_rd_valid |-> int'(rot_shift) < LIFT)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) out_rd_valid |-> int'(rot_shift) < LIFT)
   else $error("rotation %0d not below LIFT", rot_shift);
 
   // Below Z = 64 the frame is read ahead from check_done, so the reads must
@@ -120,7 +123,7 @@ module nyk_out_checker #(
     end
 
     prefetch_done :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         release_start |-> !request_active_reg && checked_buffer == release_buffer)
     else $error("frame read ahead not finished or of another buffer at release_start");
   end

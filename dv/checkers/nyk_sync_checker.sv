@@ -61,9 +61,12 @@ module nyk_sync_checker (
     end
   end
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff ($sampled(rst));
 
   // OWNERSHIP
   a_grant_free :
