@@ -127,10 +127,14 @@ module nyk_sync_checker (
   assert property (rate_current <= RATE_MAX && rate_next <= RATE_MAX);
   a_status_range :
   assert property (rx_rate <= RATE_MAX && peer_request <= RATE_MAX);
+  // The cycle after a one-cycle reset looks back across the reset edge, which
+  // sets the rates to their reset values, so it is left out.
   a_hunt_holds_rate :
   assert property (lock_state == STATE_HUNT && $past(
       lock_state
-  ) == STATE_HUNT |-> $stable(
+  ) == STATE_HUNT && !$past(
+      rst
+  ) |-> $stable(
       {rate_current, rate_next, countdown}
   ));
   a_search_holds_rate :
