@@ -166,14 +166,27 @@ module nyk_dec_checker (
   end
 
   // FINAL CHECK
+  // A check_start in a reset cycle is dropped with its frame, so no check_done
+  // may follow it.
   logic [ID_W-1:0] checking_buffer;
+  logic            checking;
 
   always_ff @(posedge clk) begin
-    if (check_start) checking_buffer <= check_buffer;
+    if (rst) begin
+      checking <= 1'b0;
+    end else if (check_start) begin
+      checking        <= 1'b1;
+      checking_buffer <= check_buffer;
+    end else if (check_done) begin
+      checking <= 1'b0;
+    end
   end
 
   check_in_time :
   assert property (@(posedge clk) disable iff ($sampled(rst)) check_start |-> ##[1:CHECK_CYCLES] check_done);
+
+  check_done_after_start :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) check_done |-> checking);
 
   check_done_matches :
   assert property (@(posedge clk) disable iff ($sampled(rst))
