@@ -29,12 +29,21 @@ module nyk_csr_checker (
     input wire [`NYK_RATE_W-1:0] cfg_forced_rate
 );
 
+  localparam logic [127:0] THRESHOLD_RESET = {
+    16'h0B9E, 16'h0BCD, 16'h0C00, 16'h0C35, 16'h0C6F, 16'h0CAC, 16'h0D12, 16'h0D80
+  };  // THRESHOLD[7] down to THRESHOLD[0]
+  localparam logic [15:0] HYSTERESIS_RESET = 16'h0080;
+
   // RESET
   a_ready_reset :
   assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   a_valid_reset :
   assert property (@(posedge clk) rst |-> !s_axil_bvalid && !s_axil_rvalid && !irq);
+
+  a_tables_reset :
+  assert property (@(posedge clk)
+      rst |=> cfg_threshold == THRESHOLD_RESET && cfg_hysteresis == HYSTERESIS_RESET);
 
   // Properties are disabled on the sampled rst, the value the design sees at
   // the edge. The current value is already low when a one-cycle reset ends, so
