@@ -75,9 +75,12 @@ module nyk_sync_checker (
     else if (abort_valid) abort_due <= 1'b0;
   end
 
+  // Properties are disabled on the sampled rst, the value the design sees at
+  // the edge. The current value is already low when a one-cycle reset ends, so
+  // an attempt would otherwise start on the values from before the reset.
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff ($sampled(rst));
 
   // OWNERSHIP
   a_grant_free :
@@ -140,10 +143,14 @@ module nyk_sync_checker (
   assert property (rate_current <= RATE_MAX && rate_next <= RATE_MAX);
   a_status_range :
   assert property (rx_rate <= RATE_MAX && peer_request <= RATE_MAX);
+  // The cycle after a one-cycle reset looks back across the reset edge, which
+  // sets the rates to their reset values, so it is left out.
   a_hunt_holds_rate :
   assert property (lock_state == STATE_HUNT && $past(
       lock_state
-  ) == STATE_HUNT |-> $stable(
+  ) == STATE_HUNT && !$past(
+      rst
+  ) |-> $stable(
       {rate_current, rate_next, countdown}
   ));
   a_search_holds_rate :
