@@ -135,88 +135,88 @@ that of these cells, macros included.
      - Layout time
      - Result
    * - ``nyk_enc``
-     - +728.7
-     - +60.3
-     - +835.6
-     - +8.6
-     - 16,102
-     - 2,071
-     - 3,635
-     - 16,186 of 16,186
+     - +783.3
+     - +48.6
+     - +866.2
+     - +9.2
+     - 18,481
+     - 2,385
+     - 4,287
+     - 18,566 of 18,566
      - 0
-     - 39 s
+     - 45 s
      - pass
    * - ``nyk_sync``
-     - +293.9
-     - +39.3
-     - +958.7
-     - -0.1
-     - 22,582
-     - 3,045
-     - 5,205
-     - 23,443 of 23,443
+     - +281.4
+     - +46.0
+     - +967.2
+     - -5.3
+     - 22,697
+     - 3,070
+     - 5,251
+     - 23,561 of 23,561
      - 0
-     - 49 s
+     - 48 s
      - hold missed at ``BC``
    * - ``nyk_buf``
-     - +353.5
-     - +42.0
-     - +723.0
-     - -0.3
-     - 47,596
-     - 10,616
-     - 29,627
-     - 50,892 of 50,892
+     - +431.3
+     - +59.2
+     - +739.4
+     - +8.6
+     - 47,201
+     - 10,623
+     - 29,636
+     - 50,497 of 50,497
      - 0
-     - 102 s
-     - hold missed at ``BC``
+     - 112 s
+     - pass
    * - ``nyk_dec``
-     - +215.8
-     - +51.0
-     - +622.3
-     - +7.4
-     - 120,279
-     - 22,074
-     - 42,730
-     - 125,600 of 125,600
+     - +186.6
+     - +54.4
+     - +591.0
+     - +6.7
+     - 122,427
+     - 22,301
+     - 43,043
+     - 127,744 of 127,744
      - 0
-     - 152 s
+     - 148 s
      - pass
    * - ``nyk_est``
-     - +124.3
-     - +68.1
-     - +821.9
-     - +8.9
-     - 20,472
-     - 2,669
-     - 5,127
-     - 22,255 of 22,255
+     - +163.7
+     - +50.5
+     - +843.2
+     - +8.5
+     - 19,990
+     - 2,573
+     - 4,901
+     - 21,409 of 21,409
      - 0
-     - 42 s
+     - 47 s
      - pass
    * - ``nyk_out``
-     - +861.5
-     - +44.3
-     - +905.0
-     - +10.0
-     - 5,564
-     - 674
-     - 1,112
-     - 5,843 of 5,843
-     - 0
-     - 27 s
-     - pass
-   * - ``nyk_csr``
-     - +226.7
-     - +63.7
-     - +777.4
-     - +8.4
-     - 7,988
-     - 997
-     - 1,733
-     - 8,147 of 8,147
+     - +859.3
+     - +50.2
+     - +903.6
+     - +9.7
+     - 5,783
+     - 698
+     - 1,144
+     - 6,062 of 6,062
      - 0
      - 31 s
+     - pass
+   * - ``nyk_csr``
+     - +169.3
+     - +62.9
+     - +704.5
+     - +9.0
+     - 7,922
+     - 1,012
+     - 1,787
+     - 8,081 of 8,081
+     - 0
+     - 32 s
      - pass
 
 Layout times are on 3 cores, with synthesis (under a minute a unit) before
@@ -225,7 +225,8 @@ them. The whole ``make pnr`` takes about 10 minutes.
 Failing paths
 -------------
 
-Both misses are hold at ``BC``, where the hold repair ran out of buffers:
+The one miss is hold at ``BC`` in ``nyk_sync``, where the hold repair ran
+out of buffers on a register that feeds itself through its enable:
 
 .. list-table::
    :header-rows: 1
@@ -235,20 +236,17 @@ Both misses are hold at ``BC``, where the hold repair ran out of buffers:
      - End point
      - Slack (ps)
    * - ``nyk_sync``
-     - ``pending_llr_reg[33]``
-     - ``col_llr[33]``
-     - -0.1
-   * - ``nyk_buf``
-     - input ``dec_wr_word_a[6]``
-     - ``g_frame[2].u_frame.u_post_a`` register file, ``waddr_in[1]``
-     - -0.3
+     - ``g_lane[1].u_lane.end_stamp_reg[3][1]``
+     - the same register
+     - -5.3
 
 Runs
 ----
 
-Each unit was laid out twice. The first run had the port delays counted from
-the ideal clock edge, hold repaired with no margin and ``nyk_buf`` at 45%
-utilization:
+Each unit was laid out twice while the settings were tuned, and once more
+with the same settings on the final RTL, which is the run above. The first
+run had the port delays counted from the ideal clock edge, hold repaired
+with no margin and ``nyk_buf`` at 45% utilization:
 
 .. list-table::
    :header-rows: 1
