@@ -8,7 +8,7 @@ import re
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-GENERATED = ("rtl/nyk_code_table.v", "rtl/nyk_est_table.v")
+GENERATED = ("rtl/nyk_code_table.v", "rtl/nyk_est_table.v", "rtl/nyk_enc_fill_table.v")
 TARGET = 90.0
 
 
