@@ -9,7 +9,7 @@ PYTHON     ?= python3
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model accuracy synth mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model accuracy synth mutants formal clean
 
 all: lint elab test
 
@@ -55,6 +55,18 @@ synth:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
+
+# FORMAL PROOFS
+PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@status=0; for proof in $(PROOFS); do \
+	  start=$$(date +%s); \
+	  if (cd formal && sby -f -d ../$(BUILD_DIR)/formal/$$proof $$proof.sby) > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
+	  then result=PASS; else result=FAIL; status=1; fi; \
+	  echo "$$proof $$result ($$(( $$(date +%s) - start )) s)"; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

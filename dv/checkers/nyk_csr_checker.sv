@@ -115,6 +115,45 @@ module nyk_csr_checker (
   assert property (@(posedge clk) disable iff (rst)
       addresses_open <= 2'd1 && data_open <= 2'd1 && reads_open <= 2'd1);
 
+  // RESPONSE BOUND
+  // A write is paired in the cycle of its later handshake and answered two
+  // cycles later, as is an accepted read. An idle channel accepts at once.
+  reg aw_unpaired;
+  reg w_unpaired;
+  wire aw_take = s_axil_awvalid && s_axil_awready;
+  wire w_take = s_axil_wvalid && s_axil_wready;
+  wire ar_take = s_axil_arvalid && s_axil_arready;
+  wire write_paired = (aw_take || aw_unpaired) && (w_take || w_unpaired) && (aw_take || w_take);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_unpaired <= 1'b0;
+      w_unpaired  <= 1'b0;
+    end else begin
+      aw_unpaired <= write_paired ? 1'b0 : aw_unpaired || aw_take;
+      w_unpaired  <= write_paired ? 1'b0 : w_unpaired || w_take;
+    end
+  end
+
+  a_read_answer :
+  assert property (@(posedge clk) disable iff (rst) ar_take |-> ##2 $rose(s_axil_rvalid));
+
+  a_read_answer_cause :
+  assert property (@(posedge clk) disable iff (rst) $rose(s_axil_rvalid) |-> $past(ar_take, 2));
+
+  a_write_answer :
+  assert property (@(posedge clk) disable iff (rst) write_paired |-> ##2 $rose(s_axil_bvalid));
+
+  a_write_answer_cause :
+  assert property (@(posedge clk) disable iff (rst)
+      $rose(s_axil_bvalid) |-> $past(write_paired, 2));
+
+  a_idle_accepts :
+  assert property (@(posedge clk) disable iff (rst)
+      (reads_open == 2'd0 |-> s_axil_arready) and
+      (addresses_open == 2'd0 |-> s_axil_awready) and
+      (data_open == 2'd0 |-> s_axil_wready));
+
   // INTERRUPT AND SHADOWS
   a_irq_follows :
   assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> irq == $past(irq_pending));
