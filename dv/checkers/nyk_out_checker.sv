@@ -14,6 +14,9 @@ module nyk_out_checker #(
     input logic [ `NYK_SHIFT_W-1:0] rot_shift,
     input logic                     check_done,
     input logic [`NYK_BUF_ID_W-1:0] check_done_buffer,
+    input logic                     check_uncorrectable,
+    input logic [  `NYK_ITER_W-1:0] check_iterations,
+    input logic [  `NYK_RATE_W-1:0] release_rate,
     input logic [  `NYK_INFO_W-1:0] m_info_tdata,
     input logic                     m_info_tvalid,
     input logic                     m_info_tlast,
@@ -92,6 +95,29 @@ module nyk_out_checker #(
   assert property (@(posedge clk) disable iff (rst)
       ev_frame_uncorrectable == (m_info_tlast && m_info_tuser[`NYK_TUSER_W-1]))
   else $error("ev_frame_uncorrectable does not follow the flag");
+
+  // SIDEBAND FROM THE CHECK
+  logic [          `NYK_BUFFERS-1:0] flag_of;
+  logic [`NYK_BUFFERS*`NYK_ITER_W-1:0] iterations_of;
+  logic [          `NYK_TUSER_W-1:0] expected_tuser;
+
+  always_ff @(posedge clk) begin
+    if (check_done) begin
+      flag_of[check_done_buffer] <= check_uncorrectable;
+      iterations_of[check_done_buffer*`NYK_ITER_W+:`NYK_ITER_W] <= check_iterations;
+    end
+    if (release_start && !release_fill) begin
+      expected_tuser <= {
+        flag_of[release_buffer],
+        iterations_of[release_buffer*`NYK_ITER_W+:`NYK_ITER_W],
+        release_rate
+      };
+    end
+  end
+
+  tuser_from_check :
+  assert property (@(posedge clk) disable iff (rst) m_info_tvalid |-> m_info_tuser == expected_tuser)
+  else $error("m_info_tuser %h is not the check result %h", m_info_tuser, expected_tuser);
 
   // Beats a frame
   int beat_count;
