@@ -54,7 +54,8 @@ module nyk_buf_checker #(
     input logic [  `NYK_BUFFERS-1:0] sync_write,
     input logic [`NYK_BUFFERS*2-1:0] lane_write_a,
     input logic [`NYK_BUFFERS*2-1:0] lane_write_b,
-    input logic [    `NYK_SLOTS-1:0] slot_busy_reg
+    input logic [    `NYK_SLOTS-1:0] slot_busy_reg,
+    input logic [`NYK_BUFFERS*`NYK_SLOT_W-1:0] slot_reg
 );
 
   localparam BUFFERS = `NYK_BUFFERS;
@@ -88,6 +89,20 @@ module nyk_buf_checker #(
   slot_free_at_close :
   assert property (@(posedge clk) disable iff (rst) |enter_decode |-> !(&slot_busy_reg))
   else $error("frame closed with every decode slot taken");
+
+  // SLOTS HELD BY FRAMES IN DECODE
+  logic [`NYK_SLOTS-1:0] slots_held;
+
+  always_comb begin
+    slots_held = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (decode_mask[b]) slots_held[slot_reg[b*`NYK_SLOT_W+:`NYK_SLOT_W]] = 1'b1;
+    end
+  end
+
+  slots_busy_exact :
+  assert property (@(posedge clk) disable iff (rst) slot_busy_reg == slots_held)
+  else $error("busy slots %b, slots of frames in DECODE %b", slot_busy_reg, slots_held);
 
   // WRITES ONLY FROM THE OWNER
   col_to_fill :

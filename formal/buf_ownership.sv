@@ -1,0 +1,203 @@
+// Buffer states and decode slots of nyk_buf, with free unit inputs.
+`include "nyk_defs.vh"
+
+module nyk_buf_formal #(
+    parameter LIFT = 32
+) (
+    input wire                          clk,
+    input wire                          rst,
+    input wire                          fill_start,
+    input wire                          col_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] col_buffer,
+    input wire [        `NYK_COL_W-1:0] col_index,
+    input wire [   `NYK_LLR_W*LIFT-1:0] col_llr,
+    input wire                          close_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] close_buffer,
+    input wire [       `NYK_RATE_W-1:0] close_rate,
+    input wire                          close_fill,
+    input wire [       `NYK_TIME_W-1:0] close_stamp,
+    input wire                          abort_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] abort_buffer,
+    input wire                          decode_done,
+    input wire [     `NYK_BUF_ID_W-1:0] decode_done_buffer,
+    input wire                          decode_done_stopped,
+    input wire                          dec_rd_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] dec_rd_buffer,
+    input wire [       `NYK_WORD_W-1:0] dec_rd_word_a,
+    input wire [       `NYK_WORD_W-1:0] dec_rd_word_b,
+    input wire [                   1:0] dec_wr_valid,
+    input wire [   2*`NYK_BUF_ID_W-1:0] dec_wr_buffer,
+    input wire [                   1:0] dec_wr_enable_a,
+    input wire [                   1:0] dec_wr_enable_b,
+    input wire [     2*`NYK_WORD_W-1:0] dec_wr_word_a,
+    input wire [     2*`NYK_WORD_W-1:0] dec_wr_word_b,
+    input wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_a,
+    input wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_b,
+    input wire                          chk_rd_valid,
+    input wire [       `NYK_WORD_W-1:0] chk_rd_word_a,
+    input wire [       `NYK_WORD_W-1:0] chk_rd_word_b,
+    input wire                          check_done,
+    input wire [     `NYK_BUF_ID_W-1:0] check_done_buffer,
+    input wire                          out_rd_valid,
+    input wire [        `NYK_COL_W-1:0] out_rd_column
+);
+
+  localparam BUFFERS = `NYK_BUFFERS;
+  localparam SLOTS = `NYK_SLOTS;
+  localparam SLOT_W = `NYK_SLOT_W;
+  localparam ID_W = `NYK_BUF_ID_W;
+
+  nyk_buf #(
+      .LIFT(LIFT)
+  ) dut (
+      .clk                (clk),
+      .rst                (rst),
+      .time_now           (),
+      .fill_start         (fill_start),
+      .fill_grant         (),
+      .fill_buffer        (),
+      .col_valid          (col_valid),
+      .col_buffer         (col_buffer),
+      .col_index          (col_index),
+      .col_llr            (col_llr),
+      .close_valid        (close_valid),
+      .close_buffer       (close_buffer),
+      .close_rate         (close_rate),
+      .close_fill         (close_fill),
+      .close_stamp        (close_stamp),
+      .abort_valid        (abort_valid),
+      .abort_buffer       (abort_buffer),
+      .decode_active      (),
+      .decode_start       (),
+      .decode_rate        (),
+      .decode_slot        (),
+      .decode_age         (),
+      .decode_deadline    (),
+      .decode_done        (decode_done),
+      .decode_done_buffer (decode_done_buffer),
+      .decode_done_stopped(decode_done_stopped),
+      .dec_rd_valid       (dec_rd_valid),
+      .dec_rd_buffer      (dec_rd_buffer),
+      .dec_rd_word_a      (dec_rd_word_a),
+      .dec_rd_word_b      (dec_rd_word_b),
+      .dec_rd_post_a      (),
+      .dec_rd_post_b      (),
+      .dec_wr_valid       (dec_wr_valid),
+      .dec_wr_buffer      (dec_wr_buffer),
+      .dec_wr_enable_a    (dec_wr_enable_a),
+      .dec_wr_enable_b    (dec_wr_enable_b),
+      .dec_wr_word_a      (dec_wr_word_a),
+      .dec_wr_word_b      (dec_wr_word_b),
+      .dec_wr_post_a      (dec_wr_post_a),
+      .dec_wr_post_b      (dec_wr_post_b),
+      .check_start        (),
+      .check_buffer       (),
+      .check_rate         (),
+      .chk_rd_valid       (chk_rd_valid),
+      .chk_rd_word_a      (chk_rd_word_a),
+      .chk_rd_word_b      (chk_rd_word_b),
+      .chk_rd_post_a      (),
+      .chk_rd_post_b      (),
+      .chk_rd_hard_a      (),
+      .chk_rd_hard_b      (),
+      .check_done         (check_done),
+      .check_done_buffer  (check_done_buffer),
+      .release_start      (),
+      .release_buffer     (),
+      .release_rate       (),
+      .release_fill       (),
+      .out_rd_valid       (out_rd_valid),
+      .out_rd_column      (out_rd_column),
+      .out_rd_post        (),
+      .ev_frame_received  (),
+      .ev_fill_received   (),
+      .ev_frame_dropped   (),
+      .ev_frame_stopped   ()
+  );
+
+  // RESET FIRST
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) assume (rst);
+
+  // ARCHITECTURE ASSUMPTIONS
+  // At most three buffers hold closed frames, so a close never finds three
+  // already out of FILL and FREE. The decoder is done by the check slot.
+  wire [BUFFERS-1:0] closed_mask = dut.decode_mask | dut.wait_mask | dut.check_mask | dut.release_mask;
+  reg  [        2:0] closed_count;
+  integer b;
+  integer c;
+
+  always @(*) begin
+    closed_count = 3'd0;
+    for (b = 0; b < BUFFERS; b = b + 1) closed_count = closed_count + {2'b00, closed_mask[b]};
+  end
+
+  always @(*) begin
+    if (!rst && close_valid && dut.fill_mask[close_buffer]) assume (closed_count < SLOTS);
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (!rst) assume (!(dut.check_match[b] && dut.decode_mask[b] && !dut.done_hit[b]));
+    end
+  end
+
+  // EXACTLY ONE STATE
+  reg [5:0] state_bits[0:BUFFERS-1];
+  always @(*) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      state_bits[b] = {
+        dut.free_mask[b],
+        dut.fill_mask[b],
+        dut.decode_mask[b],
+        dut.wait_mask[b],
+        dut.check_mask[b],
+        dut.release_mask[b]
+      };
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        assert (state_bits[b] != 6'd0 && (state_bits[b] & (state_bits[b] - 6'd1)) == 6'd0);
+      end
+    end
+  end
+
+  // ONE FRAME A SLOT
+  reg [SLOTS-1:0] slots_held;
+  always @(*) begin
+    slots_held = {SLOTS{1'b0}};
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (dut.decode_mask[b]) slots_held = slots_held | ({{(SLOTS - 1) {1'b0}}, 1'b1} << dut.slot_reg[b*SLOT_W+:SLOT_W]);
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.decode_mask[b]) assert (dut.slot_reg[b*SLOT_W+:SLOT_W] < SLOTS);
+        for (c = 0; c < BUFFERS; c = c + 1) begin
+          if (b != c && dut.decode_mask[b] && dut.decode_mask[c])
+            assert (dut.slot_reg[b*SLOT_W+:SLOT_W] != dut.slot_reg[c*SLOT_W+:SLOT_W]);
+        end
+      end
+      assert (dut.slot_busy_reg == slots_held);
+    end
+  end
+
+  // ONLY THE OWNER'S PORT
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.sync_write[b]) assert (dut.fill_mask[b]);
+        if (dut.lane_write_a[2*b] || dut.lane_write_a[2*b+1] ||
+            dut.lane_write_b[2*b] || dut.lane_write_b[2*b+1])
+          assert (dut.decode_mask[b]);
+        if (dut.dec_read[b]) assert (dut.decode_mask[b]);
+        if (dut.chk_read[b]) assert (dut.check_mask[b]);
+        if (dut.out_read[b]) assert (dut.release_mask[b]);
+      end
+    end
+  end
+
+endmodule
