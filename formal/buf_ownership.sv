@@ -200,4 +200,135 @@ module nyk_buf_formal #(
     end
   end
 
+`ifdef RELEASE_ORDER
+  // TIMING ASSUMPTIONS
+  // A closed frame's release time lies ahead of its close, and the release
+  // times of frames held together are at least 200 cycles apart in close
+  // order. The check engine is done before the release slot.
+  localparam TIME_W = `NYK_TIME_W;
+  localparam [TIME_W-1:0] DEADLINE_AHEAD = `NYK_DEADLINE_LEAD + 1;
+  localparam [TIME_W-1:0] CHECK_AHEAD = `NYK_CHECK_LEAD + 1;
+  localparam [TIME_W-1:0] RELEASE_AHEAD = (3 * LIFT / 8 - 1) + `NYK_OUT_PIPE + 1;
+  localparam [TIME_W-1:0] MIN_AHEAD = `NYK_DEADLINE_LEAD + 2;
+  localparam [TIME_W-1:0] MAX_AHEAD = `NYK_LATENCY_BASE + 8 * `NYK_LATENCY_STEP;
+  localparam [TIME_W-1:0] RELEASE_GAP = 200;
+
+  wire [TIME_W-1:0] now = dut.time_now_reg;
+  wire [TIME_W-1:0] new_ahead = dut.close_release_time - now;
+  reg  [TIME_W-1:0] ahead[0:BUFFERS-1];
+  reg  [TIME_W-1:0] youngest_time;
+  reg               youngest_live;
+  wire [TIME_W-1:0] gap_to_youngest = dut.close_release_time - youngest_time;
+
+  always @(*) begin
+    for (b = 0; b < BUFFERS; b = b + 1) ahead[b] = dut.release_time_reg[b*TIME_W+:TIME_W] - now;
+  end
+
+  // SEQUENCE OF CLOSES AND RELEASES
+  reg [2:0] close_count;
+  reg [2:0] release_count;
+  reg [2:0] sequence_of[0:BUFFERS-1];
+  reg [BUFFERS-1:0] released;
+  reg [2:0] rank[0:BUFFERS-1];
+  reg [2:0] waiting_count;
+
+  always @(*) begin
+    waiting_count = 3'd0;
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      rank[b] = sequence_of[b] - release_count;
+      waiting_count = waiting_count + {2'b00, closed_mask[b] && !released[b]};
+    end
+    youngest_live = 1'b0;
+    youngest_time = {TIME_W{1'b0}};
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (closed_mask[b] && sequence_of[b] == close_count - 3'd1) begin
+        youngest_live = 1'b1;
+        youngest_time = dut.release_time_reg[b*TIME_W+:TIME_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      close_count   <= 3'd0;
+      release_count <= 3'd0;
+      released      <= {BUFFERS{1'b0}};
+    end else begin
+      if (|dut.enter_decode) close_count <= close_count + 3'd1;
+      if (|dut.release_fire) release_count <= release_count + 3'd1;
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.enter_decode[b]) begin
+          sequence_of[b] <= close_count;
+          released[b]    <= 1'b0;
+        end
+        if (dut.release_fire[b]) released[b] <= 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      if (|dut.enter_decode) begin
+        assume (new_ahead >= MIN_AHEAD && new_ahead <= MAX_AHEAD);
+        if (youngest_live) assume (gap_to_youngest >= RELEASE_GAP && gap_to_youngest <= MAX_AHEAD);
+      end
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        assume (!(dut.check_mask[b] && dut.release_match[b] && !dut.checked_hit[b]));
+      end
+    end
+  end
+
+  // ORDER AND EXACTLY ONCE
+  // A closed frame is released once, in close order, before its buffer is
+  // freed. Only a start that found no buffer counts as dropped.
+  reg dropped_last;
+  always @(posedge clk) dropped_last <= !rst && fill_start && !dut.any_free;
+
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.release_fire[b]) assert (closed_mask[b] && !released[b] && rank[b] == 3'd0);
+        if (dut.free_fire[b]) assert (released[b]);
+        if (dut.abort_hit[b]) assert (!closed_mask[b]);
+        for (c = 0; c < BUFFERS; c = c + 1) begin
+          if (b != c) assert (!(dut.release_fire[b] && dut.release_fire[c]));
+        end
+      end
+      if (dut.ev_frame_dropped_reg) assert (dropped_last);
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  always @(*) begin
+    if (!rst) begin
+      assert (dut.deadline_probe_reg - now == DEADLINE_AHEAD);
+      assert (dut.check_probe_reg - now == CHECK_AHEAD);
+      assert (dut.release_probe_reg - now == RELEASE_AHEAD);
+      assert (close_count - release_count <= 3'd4);
+      assert (waiting_count == close_count - release_count);
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (closed_mask[b]) begin
+          assert (ahead[b] <= MAX_AHEAD);
+          assert (close_count - sequence_of[b] - 3'd1 < closed_count);
+          if (released[b]) assert (rank[b] >= 3'd4);
+          else assert (rank[b] < close_count - release_count);
+        end
+        if (dut.decode_mask[b] || dut.wait_mask[b]) assert (ahead[b] >= CHECK_AHEAD && !released[b]);
+        if (dut.check_mask[b]) assert (ahead[b] >= RELEASE_AHEAD && ahead[b] < CHECK_AHEAD && !released[b]);
+        if (dut.release_mask[b]) begin
+          assert (ahead[b] < CHECK_AHEAD);
+          assert (released[b] == (ahead[b] < RELEASE_AHEAD));
+        end
+        for (c = 0; c < BUFFERS; c = c + 1) begin
+          if (b != c && closed_mask[b] && closed_mask[c]) begin
+            assert (sequence_of[b] != sequence_of[c]);
+            if (close_count - sequence_of[b] > close_count - sequence_of[c])
+              assert (ahead[c] > ahead[b] && ahead[c] - ahead[b] >= RELEASE_GAP);
+          end
+        end
+      end
+    end
+  end
+`endif
+
 endmodule
