@@ -29,7 +29,12 @@ module nyk_dec_checker (
     input logic                     check_start,
     input logic [`NYK_BUF_ID_W-1:0] check_buffer,
     input logic                     check_done,
-    input logic [`NYK_BUF_ID_W-1:0] check_done_buffer
+    input logic [`NYK_BUF_ID_W-1:0] check_done_buffer,
+
+    input logic [                1:0] alloc_valid,
+    input logic [`NYK_BUF_ID_W-1:0]   alloc_buffer,
+    input logic [                1:0] row_end_valid,
+    input logic [2*`NYK_BUF_ID_W-1:0] row_end_buffer
 );
 
   localparam int BUFFERS = `NYK_BUFFERS;
@@ -109,6 +114,30 @@ module nyk_dec_checker (
   read_in_decode :
   assert property (@(posedge clk) disable iff (rst)
       dec_rd_valid |-> decode_active[dec_rd_buffer] && decoding[dec_rd_buffer]);
+
+  // ONE LANE A FRAME
+  // Rows of a frame are queued on one lane until all of them have ended.
+  int rows_on[2][BUFFERS];
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (rst) rows_on[lane][b] <= 0;
+        else
+          rows_on[lane][b] <= rows_on[lane][b] +
+              int'(alloc_valid[lane] && alloc_buffer == b[ID_W-1:0]) -
+              int'(row_end_valid[lane] && row_end_buffer[lane*ID_W+:ID_W] == b[ID_W-1:0]);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    one_lane_a_frame :
+    assert property (@(posedge clk) disable iff (rst)
+        alloc_valid[lane] |-> rows_on[1-lane][alloc_buffer] == 0)
+    else $error("row of buffer %0d queued on lane %0d while the other lane holds its rows",
+                alloc_buffer, lane);
+  end
 
   // DECODE SLOTS
   // The message store is indexed by slot, so two frames in DECODE must never
@@ -201,5 +230,9 @@ bind nyk_dec nyk_dec_checker u_checker (
     .check_start       (check_start),
     .check_buffer      (check_buffer),
     .check_done        (check_done),
-    .check_done_buffer (check_done_buffer)
+    .check_done_buffer (check_done_buffer),
+    .alloc_valid       (alloc_valid),
+    .alloc_buffer      (alloc_buffer),
+    .row_end_valid     (row_end_valid),
+    .row_end_buffer    (row_end_buffer)
 );
