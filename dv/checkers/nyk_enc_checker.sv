@@ -227,6 +227,42 @@ module nyk_enc_checker #(
   assert property (@(posedge clk) disable iff (rst)
       frame_current <= `NYK_RATE_MAX && frame_next <= `NYK_RATE_MAX);
 
+  // FRAME PERIOD
+  // A frame starts F(e) cycles after the one before, e being the rate of the
+  // earlier frame, and its beats leave three cycles after its start event.
+  localparam LINE_DELAY = 3;
+  localparam COLUMN_BEATS = LIFT / `NYK_LINE_W;
+  int unsigned since_frame;
+  int unsigned frame_period;
+  int unsigned frame_beats;
+  reg framed;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      framed      <= 1'b0;
+      since_frame <= 0;
+    end else if (frame_started) begin
+      framed       <= 1'b1;
+      since_frame  <= 1;
+      frame_period <= `NYK_FRAME_BASE + `NYK_FRAME_STEP * int'(frame_current);
+      frame_beats  <= `NYK_HDR_BEATS + (`NYK_CORE_COLS + int'(frame_current)) * COLUMN_BEATS;
+    end else begin
+      since_frame <= since_frame + 1;
+    end
+  end
+
+  a_frame_period :
+  assert property (@(posedge clk) disable iff (rst)
+      framed |-> (frame_started == (since_frame == frame_period)) && since_frame <= frame_period);
+
+  a_frame_beats :
+  assert property (@(posedge clk) disable iff (rst)
+      framed && since_frame >= LINE_DELAY && since_frame < frame_period |->
+      m_code_valid == (since_frame < LINE_DELAY + frame_beats));
+
+  a_first_frame :
+  assert property (@(posedge clk) $fell(rst) |-> ##3 !m_code_valid ##1 m_code_valid);
+
   // COVER
   c_fill :
   cover property (@(posedge clk) ev_fill_sent);
