@@ -236,6 +236,16 @@ module nyk_dec_formal #(
     end
   end
 
+  // DEADLINE
+  // A frame past its deadline issues no further pair.
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (u_frame.deadline_reg[b] || decode_deadline[b]) assert (!(issue && issue_buffer == b));
+      end
+    end
+  end
+
   // PROPERTIES
   always @(*) begin
     if (!rst) begin
