@@ -116,7 +116,10 @@ oldest closed frame not yet released, that no frame is released twice, that
 no buffer is freed before its frame was released, that two releases never
 fire in one cycle, that an abort never frees a closed frame, and that
 ``ev_frame_dropped`` follows only a ``fill_start`` that found no FREE buffer.
-The 16-bit timebase is modelled in full, wrap-around included.
+It also proves that a frame in DECODE or WAIT moves to CHECK exactly at its
+check slot R - 170, and that a checked frame is released exactly at its
+release slot (``release_start`` at R - (3Z/8 - 1) - 8). The 16-bit timebase is
+modelled in full, wrap-around included.
 
 Decoder issue
 ~~~~~~~~~~~~~

@@ -295,6 +295,13 @@ module nyk_buf_formal #(
         end
       end
       if (dut.ev_frame_dropped_reg) assert (dropped_last);
+
+      // A frame reaches its check slot at R - 170 and its release at R - RELEASE_LEAD
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if ((dut.decode_mask[b] || dut.wait_mask[b]) && ahead[b] == CHECK_AHEAD) assert (dut.check_fire[b]);
+        if (dut.check_fire[b]) assert (ahead[b] == CHECK_AHEAD);
+        if (closed_mask[b] && !released[b] && ahead[b] == RELEASE_AHEAD) assert (dut.release_fire[b]);
+      end
     end
   end
 
