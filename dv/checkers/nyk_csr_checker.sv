@@ -148,11 +148,24 @@ module nyk_csr_checker (
   assert property (@(posedge clk) disable iff (rst)
       $rose(s_axil_bvalid) |-> $past(write_paired, 2));
 
+  // Reset is also sampled here, because disable iff reads its current value
+  // and the readies are low through reset.
   a_idle_accepts :
   assert property (@(posedge clk) disable iff (rst)
-      (reads_open == 2'd0 |-> s_axil_arready) and
-      (addresses_open == 2'd0 |-> s_axil_awready) and
-      (data_open == 2'd0 |-> s_axil_wready));
+      (!rst && reads_open == 2'd0 |-> s_axil_arready) and
+      (!rst && addresses_open == 2'd0 |-> s_axil_awready) and
+      (!rst && data_open == 2'd0 |-> s_axil_wready))
+  else
+    $error(
+        "idle channel not ready: open %0d %0d %0d, ready %b%b%b, rst %b",
+        $sampled(reads_open),
+        $sampled(addresses_open),
+        $sampled(data_open),
+        $sampled(s_axil_arready),
+        $sampled(s_axil_awready),
+        $sampled(s_axil_wready),
+        $sampled(rst)
+    );
 
   // INTERRUPT AND SHADOWS
   a_irq_follows :
