@@ -57,7 +57,7 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
 
 # FORMAL PROOFS
-PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+PROOFS ?= $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
