@@ -12,7 +12,9 @@ the cone of influence or are cut off, as noted below.
 ``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, writes its
 work and log to ``build/formal/``, prints one line a proof and fails if any
 proof fails, stays undecided or passes its time limit. Every proof has a limit
-of 300 seconds. The whole target takes about a minute on one core.
+of 300 seconds, except ``check_flag`` with 900. The whole target takes about
+7 to 8 minutes on one core, most of it in ``check_flag``.
+``make formal PROOFS="csr_response out_flag"`` runs a subset.
 
 The RTL is read with ``read_slang``, which takes only immediate assertions
 and clocked assertions of one expression. The wrappers therefore build their
@@ -61,6 +63,11 @@ Proofs
      - abc pdr
      - Proved, unbounded
      - 6 s
+   * - ``check_flag.sby``
+     - ``nyk_dec_check``
+     - smtbmc BMC
+     - Proved to depth 46, rate 0 only
+     - 6 min 20 s
 
 Run times are from one run on a shared machine. Where k-induction is used,
 the wrapper adds strengthening assertions that tie the wrapper's own
@@ -164,6 +171,29 @@ rate} of that result, that ``m_info_tlast`` marks beat 24Z/64, and that
 ``ev_frame_uncorrectable`` pulses exactly with a delivered frame whose flag is
 set.
 
+Check engine
+~~~~~~~~~~~~
+
+``formal/check_flag.sv`` wraps ``nyk_dec_check`` alone. The frame is
+symbolic and held for the whole run: the hard decision of every lane of every
+word in both banks and the stored rotation of every column. The wrapper
+answers the engine's reads two cycles later and its rotation lookups at once,
+storing a 1 as -1 and a 0 as +1. It computes its own syndrome from the code
+table, row by row over every pair, taking bit (i + s - r) mod Z of the stored
+word for check lane i of an edge with shift s on a column with rotation r. At
+``check_done`` the engine's ``check_uncorrectable`` must equal the OR of the
+active rows' syndromes.
+
+The run is bounded. Reset is held in the first cycle and ``check_start`` given
+in the second, and at rate 0 the engine gives ``check_done`` 43 cycles after
+``check_start``, which the wrapper also asserts, so depth 46 covers the whole
+check. Registers without reset start free, so the result holds for a check
+that starts after earlier ones as well, provided the earlier check is over.
+The flag is cleared by ``check_start``, so one check is one complete case.
+A cover run at rate 8 reached ``check_done`` at step 60. A proof to that depth
+was not attempted, because the run at depth 46 already takes most of the
+target's time, so rates above 0 are not proved.
+
 How each proof was shown to fail
 --------------------------------
 
@@ -193,14 +223,16 @@ the repository, and each run failed.
    * - ``out_flag``
      - sideband taken from buffer 0, and ``ev_frame_uncorrectable`` on every
        beat
+   * - ``check_flag``
+     - lane 31 of the syndrome left out of the flag (counterexample at step
+       44)
 
 Not proved
 ----------
 
-* The check engine's own syndrome. ``out_flag`` starts from the flag that
-  ``nyk_dec_check`` reports. That the flag is the OR of the final syndrome
-  over all rows is checked in simulation only, by the decoder unit tests
-  against the model.
+* The check engine's flag at rates 1 to 8. ``check_flag`` proves it at rate
+  0 only, and the decoder unit tests check the other rates against the model
+  in simulation.
 * The decoder's drain after ``decode_deadline``. ``dec_scoreboard`` proves
   that no pair issues after the deadline, but the time the lanes take to end
   the rows already queued is not proved, and the buffer proofs assume that a
@@ -242,3 +274,6 @@ The concurrent SVA that match the proofs are:
    * - ``out_flag``
      - ``tuser_from_check``, ``uncorrectable_event``, ``frame_length``
        (``nyk_out_checker``)
+   * - ``check_flag``
+     - No SVA. The decoder unit benches (``dv/unit/dec/check.py``) compare
+       the flag of every checked frame with the model's final syndrome.
