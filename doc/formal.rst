@@ -4,10 +4,11 @@ Formal proofs
 The proofs cover the control rules that a simulation reaches only by
 chance: ownership of the frame buffers, the order of releases, the decoder's
 scoreboard, the frame period of the line, the register block's response time
-and the sideband of delivered frames. Each proof runs on one unit, or on two
-units of the decoder, at LIFT = 32 with free inputs. The architecture's rules
-on those inputs are written as assumptions. The datapaths either fall out of
-the cone of influence or are cut off, as noted below.
+the sideband of delivered frames and the check engine's uncorrectable flag.
+Each proof runs on one unit, or on two units of the decoder, at LIFT = 32 with
+free inputs. The architecture's rules on those inputs are written as
+assumptions. Apart from the check engine, the datapaths either fall out of the
+cone of influence or are cut off, as noted below.
 
 ``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, writes its
 work and log to ``build/formal/``, prints one line a proof and fails if any
