@@ -14,7 +14,7 @@ cone of influence or are cut off, as noted below.
 work and log to ``build/formal/``, prints one line a proof and fails if any
 proof fails, stays undecided or passes its time limit. Every proof has a limit
 of 300 seconds, except ``check_flag`` with 900. The whole target takes about
-7 to 8 minutes on one core, most of it in ``check_flag``.
+7 minutes (6 min 51 s in one run), most of it in ``check_flag``.
 ``make formal PROOFS="csr_response out_flag"`` runs a subset.
 
 The RTL is read with ``read_slang``, which takes only immediate assertions
@@ -68,7 +68,7 @@ Proofs
      - ``nyk_dec_check``
      - smtbmc BMC
      - Proved to depth 46, rate 0 only
-     - 6 min 20 s
+     - 6 min 2 s
 
 Run times are from one run on a shared machine. Where k-induction is used,
 the wrapper adds strengthening assertions that tie the wrapper's own
