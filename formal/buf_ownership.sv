@@ -1,0 +1,341 @@
+// Buffer states and decode slots of nyk_buf, with free unit inputs.
+`include "nyk_defs.vh"
+
+module nyk_buf_formal #(
+    parameter LIFT = 32
+) (
+    input wire                          clk,
+    input wire                          rst,
+    input wire                          fill_start,
+    input wire                          col_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] col_buffer,
+    input wire [        `NYK_COL_W-1:0] col_index,
+    input wire [   `NYK_LLR_W*LIFT-1:0] col_llr,
+    input wire                          close_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] close_buffer,
+    input wire [       `NYK_RATE_W-1:0] close_rate,
+    input wire                          close_fill,
+    input wire [       `NYK_TIME_W-1:0] close_stamp,
+    input wire                          abort_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] abort_buffer,
+    input wire                          decode_done,
+    input wire [     `NYK_BUF_ID_W-1:0] decode_done_buffer,
+    input wire                          decode_done_stopped,
+    input wire                          dec_rd_valid,
+    input wire [     `NYK_BUF_ID_W-1:0] dec_rd_buffer,
+    input wire [       `NYK_WORD_W-1:0] dec_rd_word_a,
+    input wire [       `NYK_WORD_W-1:0] dec_rd_word_b,
+    input wire [                   1:0] dec_wr_valid,
+    input wire [   2*`NYK_BUF_ID_W-1:0] dec_wr_buffer,
+    input wire [                   1:0] dec_wr_enable_a,
+    input wire [                   1:0] dec_wr_enable_b,
+    input wire [     2*`NYK_WORD_W-1:0] dec_wr_word_a,
+    input wire [     2*`NYK_WORD_W-1:0] dec_wr_word_b,
+    input wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_a,
+    input wire [2*`NYK_POST_W*LIFT-1:0] dec_wr_post_b,
+    input wire                          chk_rd_valid,
+    input wire [       `NYK_WORD_W-1:0] chk_rd_word_a,
+    input wire [       `NYK_WORD_W-1:0] chk_rd_word_b,
+    input wire                          check_done,
+    input wire [     `NYK_BUF_ID_W-1:0] check_done_buffer,
+    input wire                          out_rd_valid,
+    input wire [        `NYK_COL_W-1:0] out_rd_column
+);
+
+  localparam BUFFERS = `NYK_BUFFERS;
+  localparam SLOTS = `NYK_SLOTS;
+  localparam SLOT_W = `NYK_SLOT_W;
+  localparam ID_W = `NYK_BUF_ID_W;
+
+  nyk_buf #(
+      .LIFT(LIFT)
+  ) dut (
+      .clk                (clk),
+      .rst                (rst),
+      .time_now           (),
+      .fill_start         (fill_start),
+      .fill_grant         (),
+      .fill_buffer        (),
+      .col_valid          (col_valid),
+      .col_buffer         (col_buffer),
+      .col_index          (col_index),
+      .col_llr            (col_llr),
+      .close_valid        (close_valid),
+      .close_buffer       (close_buffer),
+      .close_rate         (close_rate),
+      .close_fill         (close_fill),
+      .close_stamp        (close_stamp),
+      .abort_valid        (abort_valid),
+      .abort_buffer       (abort_buffer),
+      .decode_active      (),
+      .decode_start       (),
+      .decode_rate        (),
+      .decode_slot        (),
+      .decode_age         (),
+      .decode_deadline    (),
+      .decode_done        (decode_done),
+      .decode_done_buffer (decode_done_buffer),
+      .decode_done_stopped(decode_done_stopped),
+      .dec_rd_valid       (dec_rd_valid),
+      .dec_rd_buffer      (dec_rd_buffer),
+      .dec_rd_word_a      (dec_rd_word_a),
+      .dec_rd_word_b      (dec_rd_word_b),
+      .dec_rd_post_a      (),
+      .dec_rd_post_b      (),
+      .dec_wr_valid       (dec_wr_valid),
+      .dec_wr_buffer      (dec_wr_buffer),
+      .dec_wr_enable_a    (dec_wr_enable_a),
+      .dec_wr_enable_b    (dec_wr_enable_b),
+      .dec_wr_word_a      (dec_wr_word_a),
+      .dec_wr_word_b      (dec_wr_word_b),
+      .dec_wr_post_a      (dec_wr_post_a),
+      .dec_wr_post_b      (dec_wr_post_b),
+      .check_start        (),
+      .check_buffer       (),
+      .check_rate         (),
+      .chk_rd_valid       (chk_rd_valid),
+      .chk_rd_word_a      (chk_rd_word_a),
+      .chk_rd_word_b      (chk_rd_word_b),
+      .chk_rd_post_a      (),
+      .chk_rd_post_b      (),
+      .chk_rd_hard_a      (),
+      .chk_rd_hard_b      (),
+      .check_done         (check_done),
+      .check_done_buffer  (check_done_buffer),
+      .release_start      (),
+      .release_buffer     (),
+      .release_rate       (),
+      .release_fill       (),
+      .out_rd_valid       (out_rd_valid),
+      .out_rd_column      (out_rd_column),
+      .out_rd_post        (),
+      .ev_frame_received  (),
+      .ev_fill_received   (),
+      .ev_frame_dropped   (),
+      .ev_frame_stopped   ()
+  );
+
+  // RESET FIRST
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) assume (rst);
+
+  // ARCHITECTURE ASSUMPTIONS
+  // At most three buffers hold closed frames, so a close never finds three
+  // already out of FILL and FREE. The decoder is done by the check slot.
+  wire [BUFFERS-1:0] closed_mask = dut.decode_mask | dut.wait_mask | dut.check_mask | dut.release_mask;
+  reg  [        2:0] closed_count;
+  integer b;
+  integer c;
+
+  always @(*) begin
+    closed_count = 3'd0;
+    for (b = 0; b < BUFFERS; b = b + 1) closed_count = closed_count + {2'b00, closed_mask[b]};
+  end
+
+  always @(*) begin
+    if (!rst && close_valid && dut.fill_mask[close_buffer]) assume (closed_count < SLOTS);
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (!rst) assume (!(dut.check_match[b] && dut.decode_mask[b] && !dut.done_hit[b]));
+    end
+  end
+
+  // EXACTLY ONE STATE
+  reg [5:0] state_bits[0:BUFFERS-1];
+  always @(*) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      state_bits[b] = {
+        dut.free_mask[b],
+        dut.fill_mask[b],
+        dut.decode_mask[b],
+        dut.wait_mask[b],
+        dut.check_mask[b],
+        dut.release_mask[b]
+      };
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        assert (state_bits[b] != 6'd0 && (state_bits[b] & (state_bits[b] - 6'd1)) == 6'd0);
+      end
+    end
+  end
+
+  // ONE FRAME A SLOT
+  reg [SLOTS-1:0] slots_held;
+  always @(*) begin
+    slots_held = {SLOTS{1'b0}};
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (dut.decode_mask[b]) slots_held = slots_held | ({{(SLOTS - 1) {1'b0}}, 1'b1} << dut.slot_reg[b*SLOT_W+:SLOT_W]);
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.decode_mask[b]) assert (dut.slot_reg[b*SLOT_W+:SLOT_W] < SLOTS);
+        for (c = 0; c < BUFFERS; c = c + 1) begin
+          if (b != c && dut.decode_mask[b] && dut.decode_mask[c])
+            assert (dut.slot_reg[b*SLOT_W+:SLOT_W] != dut.slot_reg[c*SLOT_W+:SLOT_W]);
+        end
+      end
+      assert (dut.slot_busy_reg == slots_held);
+    end
+  end
+
+  // ONLY THE OWNER'S PORT
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.sync_write[b]) assert (dut.fill_mask[b]);
+        if (dut.lane_write_a[2*b] || dut.lane_write_a[2*b+1] ||
+            dut.lane_write_b[2*b] || dut.lane_write_b[2*b+1])
+          assert (dut.decode_mask[b]);
+        if (dut.dec_read[b]) assert (dut.decode_mask[b]);
+        if (dut.chk_read[b]) assert (dut.check_mask[b]);
+        if (dut.out_read[b]) assert (dut.release_mask[b]);
+      end
+    end
+  end
+
+`ifdef RELEASE_ORDER
+  // TIMING ASSUMPTIONS
+  // A closed frame's release time lies ahead of its close, and the release
+  // times of frames held together are at least 200 cycles apart in close
+  // order. The check engine is done before the release slot.
+  localparam TIME_W = `NYK_TIME_W;
+  localparam [TIME_W-1:0] DEADLINE_AHEAD = `NYK_DEADLINE_LEAD + 1;
+  localparam [TIME_W-1:0] CHECK_AHEAD = `NYK_CHECK_LEAD + 1;
+  localparam [TIME_W-1:0] RELEASE_AHEAD = (3 * LIFT / 8 - 1) + `NYK_OUT_PIPE + 1;
+  localparam [TIME_W-1:0] MIN_AHEAD = `NYK_DEADLINE_LEAD + 2;
+  localparam [TIME_W-1:0] MAX_AHEAD = `NYK_LATENCY_BASE + 8 * `NYK_LATENCY_STEP;
+  localparam [TIME_W-1:0] RELEASE_GAP = 200;
+
+  wire [TIME_W-1:0] now = dut.time_now_reg;
+  wire [TIME_W-1:0] new_ahead = dut.close_release_time - now;
+  reg  [TIME_W-1:0] ahead[0:BUFFERS-1];
+  reg  [TIME_W-1:0] youngest_time;
+  reg               youngest_live;
+  wire [TIME_W-1:0] gap_to_youngest = dut.close_release_time - youngest_time;
+
+  always @(*) begin
+    for (b = 0; b < BUFFERS; b = b + 1) ahead[b] = dut.release_time_reg[b*TIME_W+:TIME_W] - now;
+  end
+
+  // SEQUENCE OF CLOSES AND RELEASES
+  reg [2:0] close_count;
+  reg [2:0] release_count;
+  reg [2:0] sequence_of[0:BUFFERS-1];
+  reg [BUFFERS-1:0] released;
+  reg [2:0] rank[0:BUFFERS-1];
+  reg [2:0] waiting_count;
+
+  always @(*) begin
+    waiting_count = 3'd0;
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      rank[b] = sequence_of[b] - release_count;
+      waiting_count = waiting_count + {2'b00, closed_mask[b] && !released[b]};
+    end
+    youngest_live = 1'b0;
+    youngest_time = {TIME_W{1'b0}};
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (closed_mask[b] && sequence_of[b] == close_count - 3'd1) begin
+        youngest_live = 1'b1;
+        youngest_time = dut.release_time_reg[b*TIME_W+:TIME_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      close_count   <= 3'd0;
+      release_count <= 3'd0;
+      released      <= {BUFFERS{1'b0}};
+    end else begin
+      if (|dut.enter_decode) close_count <= close_count + 3'd1;
+      if (|dut.release_fire) release_count <= release_count + 3'd1;
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.enter_decode[b]) begin
+          sequence_of[b] <= close_count;
+          released[b]    <= 1'b0;
+        end
+        if (dut.release_fire[b]) released[b] <= 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      if (|dut.enter_decode) begin
+        assume (new_ahead >= MIN_AHEAD && new_ahead <= MAX_AHEAD);
+        if (youngest_live) assume (gap_to_youngest >= RELEASE_GAP && gap_to_youngest <= MAX_AHEAD);
+      end
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        assume (!(dut.check_mask[b] && dut.release_match[b] && !dut.checked_hit[b]));
+      end
+    end
+  end
+
+  // ORDER AND EXACTLY ONCE
+  // A closed frame is released once, in close order, before its buffer is
+  // freed. Only a start that found no buffer counts as dropped.
+  reg dropped_last;
+  always @(posedge clk) dropped_last <= !rst && fill_start && !dut.any_free;
+
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (dut.release_fire[b]) assert (closed_mask[b] && !released[b] && rank[b] == 3'd0);
+        if (dut.free_fire[b]) assert (released[b]);
+        if (dut.abort_hit[b]) assert (!closed_mask[b]);
+        for (c = 0; c < BUFFERS; c = c + 1) begin
+          if (b != c) assert (!(dut.release_fire[b] && dut.release_fire[c]));
+        end
+      end
+      if (dut.ev_frame_dropped_reg) assert (dropped_last);
+
+      // A frame reaches its check slot at R - 170 and its release at R - RELEASE_LEAD
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if ((dut.decode_mask[b] || dut.wait_mask[b]) && ahead[b] == CHECK_AHEAD) assert (dut.check_fire[b]);
+        if (dut.check_fire[b]) assert (ahead[b] == CHECK_AHEAD);
+        if (closed_mask[b] && !released[b] && ahead[b] == RELEASE_AHEAD) assert (dut.release_fire[b]);
+      end
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  always @(*) begin
+    if (!rst) begin
+      assert (dut.deadline_probe_reg - now == DEADLINE_AHEAD);
+      assert (dut.check_probe_reg - now == CHECK_AHEAD);
+      assert (dut.release_probe_reg - now == RELEASE_AHEAD);
+      assert (close_count - release_count <= 3'd4);
+      assert (waiting_count == close_count - release_count);
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (closed_mask[b]) begin
+          assert (ahead[b] <= MAX_AHEAD);
+          assert (close_count - sequence_of[b] - 3'd1 < closed_count);
+          if (released[b]) assert (rank[b] >= 3'd4);
+          else assert (rank[b] < close_count - release_count);
+        end
+        if (dut.decode_mask[b] || dut.wait_mask[b]) assert (ahead[b] >= CHECK_AHEAD && !released[b]);
+        if (dut.check_mask[b]) assert (ahead[b] >= RELEASE_AHEAD && ahead[b] < CHECK_AHEAD && !released[b]);
+        if (dut.release_mask[b]) begin
+          assert (ahead[b] < CHECK_AHEAD);
+          assert (released[b] == (ahead[b] < RELEASE_AHEAD));
+        end
+        for (c = 0; c < BUFFERS; c = c + 1) begin
+          if (b != c && closed_mask[b] && closed_mask[c]) begin
+            assert (sequence_of[b] != sequence_of[c]);
+            if (close_count - sequence_of[b] > close_count - sequence_of[c])
+              assert (ahead[c] > ahead[b] && ahead[c] - ahead[b] >= RELEASE_GAP);
+          end
+        end
+      end
+    end
+  end
+`endif
+
+endmodule
