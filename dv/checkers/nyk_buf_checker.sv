@@ -105,7 +105,7 @@ module nyk_buf_checker #(
   end
 
   slots_busy_exact :
-  assert property (@(posedge clk) disable iff (rst) slot_busy_reg == slots_held)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) slot_busy_reg == slots_held)
   else $error("busy slots %b, slots of frames in DECODE %b", slot_busy_reg, slots_held);
 
   // WRITES ONLY FROM THE OWNER

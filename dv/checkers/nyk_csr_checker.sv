@@ -149,22 +149,22 @@ module nyk_csr_checker (
   end
 
   a_read_answer :
-  assert property (@(posedge clk) disable iff (rst) ar_take |-> ##2 $rose(s_axil_rvalid));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ar_take |-> ##2 $rose(s_axil_rvalid));
 
   a_read_answer_cause :
-  assert property (@(posedge clk) disable iff (rst) $rose(s_axil_rvalid) |-> $past(ar_take, 2));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) $rose(s_axil_rvalid) |-> $past(ar_take, 2));
 
   a_write_answer :
-  assert property (@(posedge clk) disable iff (rst) write_paired |-> ##2 $rose(s_axil_bvalid));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) write_paired |-> ##2 $rose(s_axil_bvalid));
 
   a_write_answer_cause :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       $rose(s_axil_bvalid) |-> $past(write_paired, 2));
 
   // Reset is also sampled here, because disable iff reads its current value
   // and the readies are low through reset.
   a_idle_accepts :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       (!rst && reads_open == 2'd0 |-> s_axil_arready) and
       (!rst && addresses_open == 2'd0 |-> s_axil_awready) and
       (!rst && data_open == 2'd0 |-> s_axil_wready))

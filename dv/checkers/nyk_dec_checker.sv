@@ -152,7 +152,7 @@ module nyk_dec_checker (
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     one_lane_a_frame :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         alloc_valid[lane] |-> rows_on[1-lane][alloc_buffer] == 0)
     else $error("row of buffer %0d queued on lane %0d while the other lane holds its rows",
                 alloc_buffer, lane);

@@ -256,11 +256,11 @@ module nyk_enc_checker #(
   end
 
   a_frame_period :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       framed |-> (frame_started == (since_frame == frame_period)) && since_frame <= frame_period);
 
   a_frame_beats :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       framed && since_frame >= LINE_DELAY && since_frame < frame_period |->
       m_code_valid == (since_frame < LINE_DELAY + frame_beats));
 

@@ -119,7 +119,7 @@ module nyk_out_checker #(
   end
 
   tuser_from_check :
-  assert property (@(posedge clk) disable iff (rst) m_info_tvalid |-> m_info_tuser == expected_tuser)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_info_tvalid |-> m_info_tuser == expected_tuser)
   else $error("m_info_tuser %h is not the check result %h", m_info_tuser, expected_tuser);
 
   // Beats a frame
