@@ -80,12 +80,13 @@ mutants:
 
 # FORMAL PROOFS
 PROOFS ?= $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_DIR ?= $(BUILD_DIR)/formal
 
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
+	@mkdir -p $(FORMAL_DIR)
 	@status=0; for proof in $(PROOFS); do \
 	  start=$$(date +%s); \
-	  if (cd formal && sby -f -d ../$(BUILD_DIR)/formal/$$proof $$proof.sby) > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
+	  if (cd formal && sby -f -d ../$(FORMAL_DIR)/$$proof $$proof.sby) > $(FORMAL_DIR)/$$proof.log 2>&1; \
 	  then result=PASS; else result=FAIL; status=1; fi; \
 	  echo "$$proof $$result ($$(( $$(date +%s) - start )) s)"; \
 	done; exit $$status
