@@ -29,10 +29,12 @@ the LLRs and asks the far end for a rate through our own frame headers.
   girth 6 (`doc/code.rst`).
 - 128-bit header with an alignment word (complemented in fill frames) and two
   CRC-protected control words carrying the rate, a four-frame countdown and
-  the rate request. Frame-synchronous scrambling of the code bits.
+  the rate request. Frame-synchronous scrambling of the code bits, and fill
+  frames whose payload runs on from an x^23 + x^18 + 1 sequence.
 - Hunt at all 16 lane offsets, lock after three good headers, loss after
-  five misses, soft combining of the control words, and a length decision for
-  frames whose rate could not be confirmed.
+  five misses, soft combining of the control words, and every frame's length
+  checked against the next alignment word, so that neither a lost
+  announcement nor a false CRC pass can cut a frame at the wrong place.
 - Four frame buffers with exclusive ownership, a fixed release time
   L(e) = 2F(e) + 128 after each frame's last LLR, and a fixed final-check
   slot for every frame.
@@ -41,32 +43,35 @@ the LLRs and asks the far end for a rate through our own frame headers.
   a per-column scoreboard, earliest-deadline-first interleaving of up to three
   frames, exact early stop.
 - Es/N0 estimator from LLR magnitude histograms with a scale tracker and a
-  two-input correction table, and a recommender with programmable thresholds
-  and hysteresis.
+  two-input correction table, computed by a sequenced datapath with one
+  narrow multiplier, and a recommender with programmable thresholds and
+  hysteresis that drives our request.
 - AXI4-Lite registers, counters with snapshot, sticky events and an
   interrupt. The software header is `sw/nyk_fec_regs.h`.
 
 The specification is `doc/interface.rst`. The design note with the unit
 interfaces is `doc/architecture.rst`, and the estimator is specified in
-`doc/estimator.rst`. Synthesis results are in `doc/timing.rst`, the review
-table in `doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
+`doc/estimator.rst`. Synthesis results are in `doc/timing.rst`, layout in
+`doc/layout.rst`, proofs in `doc/formal.rst`, the review table in
+`doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, shared include `nyk_defs.vh`, file lists `nyk_fec_z256.f` and `nyk_fec_z32.f` (one per shipped build) |
-| `dv/` | top-level testbench (`tb/`), unit benches (`unit/`), bound checkers (`checkers/`), trace checks (`scripts/`), test inputs (`tests/cases/`), mutants (`mutants/`) |
+| `dv/` | top-level testbench (`tb/`), unit benches (`unit/`), bound checkers (`checkers/`), trace checks (`scripts/`), test inputs (`tests/cases/`), mutants (`mutants/`), coverage lists (`coverage/`) |
+| `formal/` | proofs of ownership, order, scoreboard, progress and output properties |
 | `model/` | NumPy reference model (`nyk/`), code table and its checks, schedule model, protocol models (`murphi/`) |
-| `doc/` | specification, design note, code, estimator, design review, test plan, models, accuracy |
-| `syn/` | timing constraints, the ASAP7 view of the RAM wrapper and its macro map (`syn/macros.rst`) |
+| `doc/` | specification, design note, code, estimator, design review, test plan, models, accuracy, timing, layout, proofs |
+| `syn/` | timing constraints, layout settings and report check, the ASAP7 view of the RAM wrapper and its macro map (`syn/macros.rst`) |
 | `sw/` | register header |
 | `tools/` | commands of the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
 
-Two generated constant tables are committed with their generators:
+Three generated constant tables are committed with their generators:
 `rtl/nyk_code_table.v` from `model/code_table.txt` by
-`model/gen_code_table.py`, and `rtl/nyk_est_table.v` by
-`model/gen_est_table.py`.
+`model/gen_code_table.py`, `rtl/nyk_est_table.v` by `model/gen_est_table.py`
+and `rtl/nyk_enc_fill_table.v` by `model/gen_fill_table.py`.
 
 ## Running
 
@@ -78,50 +83,73 @@ make test
 
 which runs every registered test (`dv/tests/suite.d/*.txt`) and ends with a
 `N passed, N failed` line. CI (`.ci/run`) runs `make lint`, `make elab`,
-`make test` and `make mutants`. Other targets:
+`make test`, `make coverage`, `make formal` and `make mutants`. Other
+targets:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
-| `make elab` | the synthesis tool's lint: no latch, loop, undriven or multiply driven net |
+| `make elab` | the synthesis tool's lint: no latch, loop, undriven or multiply driven net, and no warning outside its waiver list |
 | `make test` | unit, model and top-level tests on fixed seeds |
+| `make coverage` | the suite again with Verilator line and branch coverage, merged over both sizes, and the test plan's cover points |
+| `make formal` | the SymbiYosys proofs (`doc/formal.rst`) |
 | `make mutants` | the mutants of the units whose own tests pass |
 | `make model` | the Murphi protocol models (outside CI, needs the Debian package rumur) |
 | `make accuracy` | decoder and estimator accuracy runs of the model (outside CI, about 30 minutes) |
-| `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 3 minutes) |
+| `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
+| `make pnr` | synthesis and layout of each unit at LIFT = 32 on ASAP7 at the slow and fast corners, with a check of the reports (outside CI, about 10 minutes) |
+| `make equivalence` | equivalence of one routed unit with its RTL (`EQUIV_UNIT`, default `nyk_out`, outside CI) |
 
-Python 3 with NumPy, Verilator 5, slang and the tools named in `tools/` are
-needed.
+Python 3 with NumPy, Verilator 5, slang, SymbiYosys and the tools named in
+`tools/` are needed.
+
+Coverage is counted over the RTL files alone: the testbench, the checkers
+and the three generated tables are left out, and any excluded line stands in
+`dv/coverage/exclusions.txt` with its reason. Verilator counts a line point
+for each block of statements and a branch point for each arm of an `if` or
+conditional expression.
 
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
+| Throughput at Z = 256, every rate held in turn (8 to 0 and 0 to 8), jumps between 2/3 and 6/7, random rate changes | 16 LLRs a cycle, no frame dropped, eight iterations on every frame | 254 frames over seven tests, every one delivered with eight iterations, none stopped or dropped | `make test` (`top_thru_*`) |
+| Release latency at Z = 256 | L(e), 1,040 at 6/7 to 1,296 at 2/3, identical for every frame of a rate | exactly L(e) for every frame at each of the nine rates (1,040, 1,072, ..., 1,296) | `make test` (`top_thru_down_z256`, `top_thru_up_z256`) |
+| Decode slack before R - 200 at Z = 256 | positive, and at least the schedule model's for the same traffic | at least 123 cycles, never below the model's figure for the same frame | `make test` (`top_thru_*`) |
+| Decoder schedule slack, eight iterations on every frame (lone, steady, steps, random rate changes) | positive | at least 141 cycles | `make test` (`schedule_budget`) |
 | Fixed-point decoder penalty at FER 1e-2, 2/3 | at most 0.2 dB | 0.04 dB | `make accuracy` |
 | Fixed-point decoder penalty at FER 1e-2, 4/5 | at most 0.2 dB | 0.02 dB | `make accuracy` |
 | Fixed-point decoder penalty at FER 1e-2, 6/7 | at most 0.2 dB | 0.00 dB (curve shallow, about 0.1 dB uncertain) | `make accuracy` |
 | Estimator error from one frame, 6 to 16 dB, scale 0.7 to 1.4, after 64 settling frames | within 0.3 dB | worst 0.25 dB over 11,000 frames | `make accuracy` |
-| Decoder schedule slack, eight iterations on every frame (lone, steady, steps, random rate changes) | positive | at least 141 cycles | `make test` (`schedule_budget`) |
-| Release latency | tlast exactly L(e) after the last LLR | exact in every delivered frame of the top-level tests | `make test` |
-| Eight iterations at full rate, steady 2/3 and a step to 6/7, Z = 256 | every frame | 24 frames at eight iterations, none stopped | `make test` (`top_step_z256`) |
-| Setup slack at 600 MHz, slow corner, full size | at least 0 ps | -17 ps (first run), -18 ps after pipelining | `make synth` |
-| Mutants killed | all but two waived | 18 of 24 enabled killed, 4 survivors proved equivalent, 2 listed | `make mutants` |
+| Estimator, recommender and our REQUEST at the top level | bit-exact with the model | 2,294 estimates, 4,945 ESTIMATE reads, 993 OUR_REQUEST reads and 2,681 REQUEST fields over 44 tests, no mismatch | `make test` (every `top_` test) |
+| Idle-source estimate at Z = 256, 7 to 14 dB, scale 0.7 to 1.4 | within 0.3 dB | worst 0.18 dB over 183 frames | `make test` (`top_idle_*_z256`) |
+| Closed rate loop, the far end following our request | every far-end frame delivered on time at its rate | 522 frames, none lost, over 22 far-end rate changes | `make test` (`top_loop_*`) |
+| Setup slack at 600 MHz, slow corner, full size, by the layout estimate | at least 0 ps | +3 ps (472,797 cells, 169,466 um2) | `make synth` |
+| Worst setup slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +163.7 ps (`nyk_est`) / +591.0 ps (`nyk_dec`) | `make pnr` |
+| Worst hold slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +46.0 ps / -5.3 ps (`nyk_sync`), every other unit at least +6.7 ps | `make pnr` |
+| Routing after layout, LIFT = 32 | every net routed, no router DRC violation | every net routed and no violation in all seven units | `make pnr` |
+| Cells and area after layout, LIFT = 32 | none set | 244,501 cells, 42,664 um2 over seven units | `make pnr` |
+| Routed units equal to their RTL | every unit | all seven units, register files compared at their pins | `make equivalence` |
+| Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.0% of lines (494 of 499), 99.4% of branches (789 of 794), no exclusion, every cover point and checker cover property hit | `make coverage` |
+| Proofs of ownership, order, scoreboard, progress, register response and output flag | every property proved | six proofs unbounded (k-induction or PDR) at LIFT = 32, the check engine's flag bounded at depth 46 at rate 0 only | `make formal` |
+| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
 
-The timing figures are synthesis estimates (`doc/timing.rst`). Layout has
-not been run.
+The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
+unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
+size has 163,353 cells.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| 600 MHz missed by 17 ps | After two attempts the worst path is still in the estimator's arithmetic (`doc/timing.rst`). |
-| Throughput at full size shown for one sequence only | `top_step_z256` runs steady 2/3 traffic and the step to 6/7 at Z = 256 with 24 frames needing all eight iterations and none stopped. The other rates and the rate-change sequences are covered by the schedule model, not yet by top-level tests. |
-| Reduced-size late length decision | At Z = 32 an unconfirmed frame is closed only when the next burst arrives and can be stopped at its deadline. The top-level checker accepts such frames only when a whole-row prefix of the model's decode explains them. |
-| `estimator_idle_source` | Fill frames repeat one payload, so at 7 dB one estimate in 16 reads 0.305 dB high. |
-| Confirmed frame with a false control word | If all four announcements are lost and the first new-rate frame's word falsely passes with the old rate, that frame takes the old length (found by the protocol model, not fixed). |
-| Estimator loop | Our request, the peer's rate change and our receiver following it are not yet tested end to end. |
-| Decoder write-back branch | The case where a row's message arrives one cycle after its merge is never reached by the decoder tests. |
-| Estimator ignored pulses | Frame ends closer than 128 cycles are ignored by rule, but no test drives them. |
-| Mutants M12 and M20 | M12 is believed equivalent but not proved; M20 differs only in an output the encoder never reads while it is invalid. |
-| Buffer and output mutants not in CI | Of the six buffer mutants run once against `top_smoke_loopback`, M21 and M29 survived (both on reset or default values) and are not yet analysed, so `nyk_buf` and `nyk_out` are not enabled. |
-| Coverage, formal proofs and layout | Not yet run. |
+| Hold at the fast corner in `nyk_sync` | After layout on the final RTL a register that feeds itself through its enable misses hold at `BC` by 5.3 ps (best of the runs -0.1 ps), because the hold repair runs out of buffers. The 50 ps clock uncertainty applies to hold as well. |
+| Layout unit by unit | There is no top-level assembly of the seven units and no layout at LIFT = 256, so paths between units are timed only through the port budgets. |
+| Small synthesis margin | The whole design meets 600 MHz by 3 ps in the estimate. In their own unit runs the border flops `check_uncorrectable`, `check_bits` and `decode_done_stopped` of `nyk_dec` and `chk_rd_post_a` of `nyk_buf` are negative (-14.1 ps at worst), although every path across the whole design has at least +3 ps. |
+| Gate-level runs | The synthesized netlist has not been run through a top-level test, nor started from unknown values in the second simulator. |
+| Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
+| Late close below full size | At Z below 256 a locked frame closes only when the next burst's header arrives, several hundred cycles after its stamp, so frames can be stopped at R - 200 after about six iterations, and with EARLY_STOP off every frame is. The specification allows it and the rate tests that need eight iterations run at Z = 256. |
+| Last frame before the line stops | A frame closes only once the position of the next header has been tested, so the last frame before the line goes quiet is delivered only when the line resumes (or at full size, when 128 more beats have arrived). |
+| Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
+| Estimator lock delay | The delay from the third good header to `rx_locked` is not specified, so the top-level estimator check fits one value from 1 to 16 cycles per segment. |
+| Proof gaps | The check engine's flag is proved at rate 0 only, because a proof deep enough for rate 8 does not fit the run time. The decoder's drain after its deadline and the write lanes are not proved (`doc/formal.rst`). |
+| Not driven | Counter saturation (2^32 events), a reset while an AXI4-Lite access is in flight, and follow mode across a reset. Our transmitter's reaction to a new far-end request is checked only within a 256-cycle window, and the loop tests run in Verilator only. |
