@@ -34,7 +34,7 @@ README carries it.
        frame at eight iterations ``top_thru_down_z256``,
        ``top_thru_up_z256`` (every rate held in turn), ``top_thru_jump_z256``
        and ``top_thru_three_z256``, each frame's decode slack checked
-       against the schedule model
+       against the schedule model, ``make formal`` (``dec_scoreboard``)
    * - DR-02
      - With one write-back path a short extension group of one frame queues
        behind a long core row of another, and an e = 1 frame misses its
@@ -52,7 +52,9 @@ README carries it.
      - Every frame's final check runs in a fixed slot at R - 170, which is
        also 30 cycles after its decoding deadline. Releases are at least 200
        cycles apart, so slots never overlap.
-     - ``dec_early_behind``, ``top_early_behind``
+     - ``dec_early_behind``, ``top_early_behind``, ``make formal``
+       (``buf_order``: CHECK exactly at R - 170, releases in order and on
+       time)
    * - DR-04
      - A row of the next iteration issued before the early-stop decision can
        flip bits of a frame that was already a codeword.
@@ -154,7 +156,8 @@ README carries it.
      - Pending writes are tracked per column across every outstanding group
        of a frame, and one write lane serves a frame at a time.
      - ``schedule_budget``, ``dec_lone_e1``, ``dec_lone_e1_z256`` with the
-       decoder checker's read-after-write assertions
+       decoder checker's read-after-write assertions, ``make formal``
+       (``dec_scoreboard``)
    * - R2-4
      - A single frame's moment ratio has a 0.37 dB standard deviation at
        6 dB, so about 40% of frames miss the 0.3 dB target.
@@ -197,7 +200,8 @@ README carries it.
      - medium
      - Sync aborts the losing copy before the next frame's start.
      - ``murphi_buffers`` (make model), ``sync_announce_z256``,
-       ``sync_unconfirmed_z256``, ``sync_late_copy``,
+       ``sync_unconfirmed_z256``, ``make formal`` (``buf_ownership``),
+       ``sync_late_copy``,
        ``sync_late_copy_z256`` (checker rule ``a_abort_before_start``)
    * - CR-1
      - The estimator's per-frame products and sums missed 600 MHz by 17 ps,
@@ -275,3 +279,24 @@ README carries it.
        model's close delay was raised and still passes, and the rate tests
        that need eight iterations run at Z = 256.
      - ``murphi_buffers`` (make model), ``top_rate_*``, ``top_thru_*``
+   * - CR-10
+     - After the border changes the decoder's issue decision (the
+       candidate's scoreboard look-up) and its write-back sum missed
+       600 MHz by 12.5 and 11.7 ps.
+     - medium
+     - The scoreboard bit is looked up a cycle ahead into a hazard flop per
+       frame, the Q bypass select is copied per group of eight lanes, and
+       the check engine ends a check by its registered rate. No schedule
+       cycle moves.
+     - ``make synth``, ``dec_*`` unit tests, ``top_thru_*``
+   * - CR-11
+     - A one-cycle reset fired two checker assertions in the four-state
+       simulator, which reads ``disable iff (rst)`` at its current value, so
+       an attempt started on the last reset edge ran on values from before
+       the reset. The design cleared correctly.
+     - low
+     - Every checker disables on the sampled reset. New assertions check
+       the register tables after every reset edge and that no check result
+       follows a check dropped by reset.
+     - ``fw_second_reset_idle``, ``fw_second_reset_traffic``,
+       ``top_reset_hunt``, ``top_second_reset_hunt``

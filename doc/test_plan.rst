@@ -341,6 +341,11 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
      - The first fill beat after each reset and the sequence across fill
        frames
      - DR-06
+   * - ``top_reset_hunt``
+     - The receiver loses lock on zero frames at rate 4 and gets a one-cycle
+       reset while it hunts
+     - The rates return to 8 and delivery resumes
+     - CR-11
    * - ``top_second_*``, ``fw_second_*``
      - The cases named, in the second simulator from an unknown or random
        start state
@@ -383,6 +388,13 @@ model. The review cases added these directed tests:
      - Cycle-exact register timing in every handshake order, the snapshot
        in its write's cycle, TABLE_COMMIT of all nine shadows
      - CR-7
+   * - ``formal_proofs``
+     - ``make formal`` without the check-flag proof, failing on any failed
+       or undecided proof
+     - DR-01, DR-03, MC-2
+   * - ``equiv_buffer_mutants``
+     - The miter proofs of mutants M21 and M29
+     - 
    * - ``ram_bound_checker``
      - The RAM checker passes in-range accesses and stops on a read or
        write past the end
