@@ -7,7 +7,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D NYK_LIFT=32 -I rtl rtl/nyk_crc16.v rtl/nyk_scrambler.v rtl/nyk_enc_line.v enc_period.sv --top nyk_enc_formal
+read_slang -D NYK_LIFT=32 -I rtl rtl/nyk_crc16.v rtl/nyk_scrambler.v rtl/nyk_enc_fill_table.v rtl/nyk_enc_line.v enc_period.sv --top nyk_enc_formal
 prep -top nyk_enc_formal
 memory_map
 flatten
