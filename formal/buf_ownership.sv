@@ -122,7 +122,10 @@ module nyk_buf_formal #(
 
   // ARCHITECTURE ASSUMPTIONS
   // At most three buffers hold closed frames, so a close never finds three
-  // already out of FILL and FREE. The decoder is done by the check slot.
+  // already out of FILL and FREE. The decoder is done by the check slot, and
+  // every write of a frame has landed by its decode_done. A write lands the
+  // cycle after its control, so no lane gives control for the buffer in the
+  // cycle of its decode_done.
   wire [BUFFERS-1:0] closed_mask = dut.decode_mask | dut.wait_mask | dut.check_mask | dut.release_mask;
   reg  [        2:0] closed_count;
   integer b;
@@ -137,6 +140,10 @@ module nyk_buf_formal #(
     if (!rst && close_valid && dut.fill_mask[close_buffer]) assume (closed_count < SLOTS);
     for (b = 0; b < BUFFERS; b = b + 1) begin
       if (!rst) assume (!(dut.check_match[b] && dut.decode_mask[b] && !dut.done_hit[b]));
+    end
+    for (c = 0; c < 2; c = c + 1) begin
+      if (!rst && decode_done && dec_wr_valid[c] && (dec_wr_enable_a[c] || dec_wr_enable_b[c]))
+        assume (dec_wr_buffer[c*ID_W+:ID_W] != decode_done_buffer);
     end
   end
 
