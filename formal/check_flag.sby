@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 46
+depth 47
 timeout 900
 
 [engines]

@@ -220,9 +220,9 @@ module nyk_check_formal #(
   end
 
   // PROPERTIES
-  // The check at rate 0 ends 43 cycles after check_start, so the run must see
+  // The check at rate 0 ends 44 cycles after check_start, so the run must see
   // check_done and the flag is compared there.
-  localparam CHECK_END = 43;
+  localparam CHECK_END = 44;
   reg       finished = 1'b0;
   reg [7:0] since_start = 8'd0;
 
