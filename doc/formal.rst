@@ -14,7 +14,7 @@ cone of influence or are cut off, as noted below.
 work and log to ``build/formal/``, prints one line a proof and fails if any
 proof fails, stays undecided or passes its time limit. Every proof has a limit
 of 300 seconds, except ``check_flag`` with 900. The whole target takes about
-7 minutes (6 min 51 s in one run), most of it in ``check_flag``.
+8 minutes (7 min 53 s in one run), most of it in ``check_flag``.
 ``make formal PROOFS="csr_response out_flag"`` runs a subset.
 
 The RTL is read with ``read_slang``, which takes only immediate assertions
@@ -38,22 +38,22 @@ Proofs
      - ``nyk_csr``
      - abc pdr
      - Proved, unbounded
-     - 2 s
+     - under 1 s
    * - ``buf_ownership.sby``
      - ``nyk_buf``
      - smtbmc k-induction
      - Proved, induction depth 3
-     - 4 s
+     - 1 s
    * - ``buf_order.sby``
      - ``nyk_buf``
      - smtbmc k-induction
      - Proved, induction depth 4
-     - 25 s
+     - 24 s
    * - ``dec_scoreboard.sby``
      - ``nyk_dec_issue`` with ``nyk_dec_frame``
      - smtbmc k-induction
      - Proved, induction depth 3
-     - 25 s
+     - 28 s
    * - ``enc_period.sby``
      - ``nyk_enc_line``
      - smtbmc k-induction
@@ -63,12 +63,12 @@ Proofs
      - ``nyk_out``
      - abc pdr
      - Proved, unbounded
-     - 6 s
+     - 2 s
    * - ``check_flag.sby``
      - ``nyk_dec_check``
      - smtbmc BMC
-     - Proved to depth 46, rate 0 only
-     - 6 min 2 s
+     - Proved to depth 47, rate 0 only
+     - 6 min 57 s
 
 Run times are from one run on a shared machine. Where k-induction is used,
 the wrapper adds strengthening assertions that tie the wrapper's own
@@ -96,10 +96,13 @@ Frame buffers
 
 ``formal/buf_ownership.sv`` wraps ``nyk_buf``. The frame stores are replaced
 by ``formal/ram_free.v``, whose read data are free, because no property reads
-them. Two assumptions come from the architecture:
+them. Three assumptions come from the architecture:
 
 * a close never finds three buffers already out of FILL and FREE,
-* a buffer in DECODE has its ``decode_done`` by its check slot.
+* a buffer in DECODE has its ``decode_done`` by its check slot,
+* every write of a frame has landed by its ``decode_done``. A write lands in
+  the cycle after its control, so no lane gives write control with enables
+  for a buffer in the cycle of that buffer's ``decode_done``.
 
 The proved properties are:
 
@@ -108,6 +111,8 @@ The proved properties are:
   the same slot, and the busy slots are exactly the slots of the buffers in
   DECODE,
 * the column, write-lane and read ports reach only a buffer of their owner.
+  For the write lanes this is checked in the cycle the write lands, from the
+  control that ``nyk_buf`` registered a cycle earlier.
 
 ``buf_order.sby`` reads the same wrapper with ``RELEASE_ORDER`` defined and
 adds the frame timing:
@@ -186,20 +191,20 @@ word for check lane i of an edge with shift s on a column with rotation r. At
 active rows' syndromes.
 
 The run is bounded. Reset is held in the first cycle and ``check_start`` given
-in the second, and at rate 0 the engine gives ``check_done`` 43 cycles after
-``check_start``, which the wrapper also asserts, so depth 46 covers the whole
+in the second, and at rate 0 the engine gives ``check_done`` 44 cycles after
+``check_start``, which the wrapper also asserts, so depth 47 covers the whole
 check. Registers without reset start free, so the result holds for a check
 that starts after earlier ones as well, provided the earlier check is over.
 The flag is cleared by ``check_start``, so one check is one complete case.
-A cover run at rate 8 reached ``check_done`` at step 60. A proof to that depth
-was not attempted, because the run at depth 46 already takes most of the
+At rate 8 the check ends 16 cycles later, so a proof would need depth 63.
+It was not attempted, because the run at depth 47 already takes most of the
 target's time, so rates above 0 are not proved.
 
 How each proof was shown to fail
 --------------------------------
 
-Every proof was run once against a planted fault in a copy of the RTL outside
-the repository, and each run failed.
+Every proof was run against a planted fault in a copy of the RTL under
+``build/``, and each run failed.
 
 .. list-table::
    :header-rows: 1
@@ -210,17 +215,20 @@ the repository, and each run failed.
      - ``s_axil_arready`` also low while ``s_axil_bvalid`` is high, and a read
        that never raises ``s_axil_rvalid``
    * - ``buf_ownership``
-     - slot pick always slot 0, and a slot not freed by ``decode_done``
-       (both leave the induction undecided, and a 10-cycle BMC run of the
-       first finds a counterexample at step 4)
+     - slot pick always slot 0, a slot not freed by ``decode_done``, and
+       write control registered for a buffer in WAIT as well as DECODE (each
+       leaves the induction undecided, and 10-cycle BMC runs of the first and
+       the last find counterexamples at steps 4 and 5)
    * - ``buf_order``
-     - release time stored without the rate term, and a RELEASE buffer that
-       is never freed
+     - a RELEASE buffer that is never freed, and a RELEASE buffer freed at
+       its release slot (the induction fails on the assertion that a freed
+       buffer was released)
    * - ``dec_scoreboard``
      - the bank B column left out of the hazard, and the lane choice ignoring
        ``frame_busy``
    * - ``enc_period``
-     - period step of 8 instead of 16, and one beat too many a frame
+     - period step of 8 instead of 16 (abc pdr finds a counterexample from
+       reset), and one beat too many a frame
    * - ``out_flag``
      - sideband taken from buffer 0, and ``ev_frame_uncorrectable`` on every
        beat
