@@ -234,7 +234,7 @@ Every proof was run against a planted fault in a copy of the RTL under
        beat
    * - ``check_flag``
      - lane 31 of the syndrome left out of the flag (counterexample at step
-       44)
+       45)
 
 Not proved
 ----------
