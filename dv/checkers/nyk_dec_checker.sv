@@ -130,6 +130,18 @@ module nyk_dec_checker (
   assert property (@(posedge clk) disable iff ($sampled(rst))
       dec_wr_valid[1] |-> decode_active[dec_wr_buffer[ID_W+:ID_W]] && decoding[dec_wr_buffer[ID_W+:ID_W]]);
 
+  // A write lands the cycle after its control, so control given with the
+  // frame's decode_done would land after it.
+  write_lane0_before_done :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      decode_done && dec_wr_valid[0] && (dec_wr_enable_a[0] || dec_wr_enable_b[0])
+      |-> dec_wr_buffer[0+:ID_W] != decode_done_buffer);
+
+  write_lane1_before_done :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      decode_done && dec_wr_valid[1] && (dec_wr_enable_a[1] || dec_wr_enable_b[1])
+      |-> dec_wr_buffer[ID_W+:ID_W] != decode_done_buffer);
+
   read_in_decode :
   assert property (@(posedge clk) disable iff ($sampled(rst))
       dec_rd_valid |-> decode_active[dec_rd_buffer] && decoding[dec_rd_buffer]);
