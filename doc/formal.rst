@@ -104,6 +104,9 @@ them. Three assumptions come from the architecture:
   the cycle after its control, so no lane gives write control with enables
   for a buffer in the cycle of that buffer's ``decode_done``.
 
+The decoder's side of the last rule is not proved. ``write_lane0_before_done``
+and ``write_lane1_before_done`` in ``nyk_dec_checker`` check it in simulation.
+
 The proved properties are:
 
 * every buffer is in exactly one of the six states,
