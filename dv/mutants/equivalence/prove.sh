@@ -18,6 +18,10 @@ stage() {
   cp -r "$ROOT/rtl" "$dir/rtl_gold"
   cp -r "$ROOT/rtl" "$dir/rtl_gate"
   cp "$HERE/$id"/* "$dir/"
+  # The buffer miters share one wrapper and the proofs' free-data RAM
+  if grep -q buf_miter.sv "$HERE/$id"/*.sby 2>/dev/null; then
+    cp "$HERE/buf_miter/buf_miter.sv" "$ROOT/formal/ram_free.v" "$dir/"
+  fi
   python3 - "$ROOT/dv/mutants/mutants.csv" "$id" "$dir/rtl_gate" <<'PY' || return 1
 import csv, os, re, sys
 table, wanted, tree = sys.argv[1:]

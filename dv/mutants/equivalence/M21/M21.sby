@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D NYK_LIFT=32 -I rtl_gold rtl_gold/nyk_code_table.v rtl_gold/nyk_buf_read.v rtl_gold/nyk_buf_frame.v rtl_gold/nyk_buf.v rtl_gate/nyk_buf.v ram_free.v miter.sv --top nyk_buf_miter
+read_slang -D NYK_LIFT=32 -I rtl_gold rtl_gold/nyk_code_table.v rtl_gold/nyk_buf_read.v rtl_gold/nyk_buf_frame.v rtl_gold/nyk_buf.v rtl_gate/nyk_buf.v ram_free.v buf_miter.sv --top nyk_buf_miter
 prep -top nyk_buf_miter
 memory_map
 setundef -undriven -anyseq
@@ -15,4 +15,4 @@ setundef -undriven -anyseq
 rtl_gold
 rtl_gate
 ram_free.v
-miter.sv
+buf_miter.sv
