@@ -300,3 +300,15 @@ README carries it.
        follows a check dropped by reset.
      - ``fw_second_reset_idle``, ``fw_second_reset_traffic``,
        ``top_reset_hunt``, ``top_second_reset_hunt``
+   * - CR-12
+     - With the write control registered in ``nyk_buf`` a write lands one
+       cycle after its control, so a control given in the cycle of its
+       frame's ``decode_done`` would land in a WAIT buffer. The buffer
+       proofs found it as a counterexample to ownership.
+     - medium
+     - The decoder never gives write control for a frame in the cycle of its
+       ``decode_done``. The buffer proofs assume it and the decoder checker
+       asserts it.
+     - ``make formal`` (``buf_ownership``, ``buf_order``), the
+       ``write_lane0_before_done`` and ``write_lane1_before_done``
+       assertions in every run

@@ -54,7 +54,8 @@ Checks in the simulation:
 * Every enabled read and write address of the RAM wrapper is below its
   depth (``nyk_ram_checker``, bound in every top-level and unit run).
 * The bound unit checkers (ownership, scoreboard, slots, handshakes, the
-  abort of a losing copy before the next frame's start) run in every test.
+  abort of a losing copy before the next frame's start, every write landed
+  by its frame's ``decode_done``) run in every test.
 * Watchdogs fail the run when ``m_code_valid`` does not rise within 64 cycles
   of reset or stays low for a frame period, when ``s_info`` is refused for
   three frame periods, when an AXI4-Lite access is not answered within 256

@@ -131,7 +131,7 @@ conditional expression.
 | Cells and area after layout, LIFT = 32 | none set | 244,501 cells, 42,664 um2 over seven units | `make pnr` |
 | Routed units equal to their RTL | every unit | all seven units, register files compared at their pins | `make equivalence` |
 | Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.0% of lines (494 of 499), 99.4% of branches (789 of 794), no exclusion, every cover point and checker cover property hit | `make coverage` |
-| Proofs of ownership, order, scoreboard, progress, register response and output flag | every property proved | six proofs unbounded (k-induction or PDR) at LIFT = 32, the check engine's flag bounded at depth 46 at rate 0 only | `make formal` |
+| Proofs of ownership, order, scoreboard, progress, register response and output flag | every property proved | six proofs unbounded (k-induction or PDR) at LIFT = 32, the check engine's flag bounded at depth 47, enough for one whole check at rate 0 only | `make formal` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
 
 The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
@@ -151,5 +151,5 @@ size has 163,353 cells.
 | Last frame before the line stops | A frame closes only once the position of the next header has been tested, so the last frame before the line goes quiet is delivered only when the line resumes (or at full size, when 128 more beats have arrived). |
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Estimator lock delay | The delay from the third good header to `rx_locked` is not specified, so the top-level estimator check fits one value from 1 to 16 cycles per segment. |
-| Proof gaps | The check engine's flag is proved at rate 0 only, because a proof deep enough for rate 8 does not fit the run time. The decoder's drain after its deadline and the write lanes are not proved (`doc/formal.rst`). |
+| Proof gaps | The check engine's flag is proved at rate 0 only, because a proof deep enough for rate 8 (depth 63) does not fit the run time. The decoder's drain after its deadline, the write lanes and the rate term of the release time are not proved, and the buffer proofs assume that no write control comes in the cycle of its frame's `decode_done`, which the decoder checker asserts in simulation (`doc/formal.rst`). |
 | Not driven | Counter saturation (2^32 events), a reset while an AXI4-Lite access is in flight, and follow mode across a reset. Our transmitter's reaction to a new far-end request is checked only within a 256-cycle window, and the loop tests run in Verilator only. |
