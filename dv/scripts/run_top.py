@@ -265,10 +265,14 @@ def main():
     seed = case.get("seed", 1)
     rtl_list = os.path.abspath(args.rtl_list) if args.rtl_list else None
     second = args.simulator == "second"
+    # Runs on another design list keep their own folders beside the RTL runs.
+    run_name = name
+    if rtl_list and not rtl_list.startswith(os.path.join(ROOT, "rtl")):
+        run_name += "_" + os.path.splitext(os.path.basename(rtl_list))[0]
     if second:
-        run_dir = os.path.join(SECOND_BUILD, name + ("" if args.start == "x" else "_random"))
+        run_dir = os.path.join(SECOND_BUILD, run_name + ("" if args.start == "x" else "_random"))
     else:
-        run_dir = os.path.join(BUILD, name)
+        run_dir = os.path.join(BUILD, run_name)
     if os.path.isdir(run_dir):
         shutil.rmtree(run_dir)
     os.makedirs(run_dir)

@@ -39,9 +39,14 @@ module nyk_fec_tb #(
   logic        s_axil_rready = 1'b0;
   logic        irq;
 
+  // A netlist has its lifting size built in and takes no parameter.
+`ifdef NYK_TB_NETLIST
+  nyk_fec dut (
+`else
   nyk_fec #(
       .LIFT(LIFT)
   ) dut (
+`endif
       .clk(clk),
       .rst(rst),
       .s_info_tdata(s_info_tdata),
