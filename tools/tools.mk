@@ -6,8 +6,11 @@ POPPY   ?= poppy
 # $(1) top module, $(2) file list. Warnings must be waived in elab_waivers.txt.
 ELAB_CMD = GATESYN=$(GATESYN) bash tools/elab.sh $(1) $(2)
 
-# $(1) top module, $(2) file list, $(3) output folder, then the units kept apart
-SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3) nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
+# Units kept as modules of their own
+SYNTH_UNITS = nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
+
+# $(1) top module, $(2) file list, $(3) output folder
+SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3) $(SYNTH_UNITS)
 
 # $(1) top module, $(2) file lists and sources, $(3) seed
 POPPY_SIM = $(POPPY) sim $(2) --top $(1) --seed $(3)
@@ -23,3 +26,8 @@ PNR_CMD = bash tools/pnr.sh $(1) $(2) $(3)
 
 # $(1) unit, $(2) file list, $(3) its layout folder, $(4) output folder
 EQUIV_CMD = bash tools/eqcheck.sh $(1) $(2) $(3) $(4)
+
+# $(1) top module, $(2) file list, $(3) output folder, $(4) top-level cases:
+# synthesis, then each case on the netlist in Verilator and, from unknown
+# values, in the second simulator
+GATELEVEL_CMD = GATESYN=$(GATESYN) POPPY=$(POPPY) PYTHON=$(PYTHON) bash tools/gatelevel.sh $(1) $(2) $(3) "$(4)" $(SYNTH_UNITS)
