@@ -9,7 +9,7 @@ PYTHON     ?= python3
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr equivalence mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr equivalence gatelevel mutants formal clean
 
 all: lint elab test
 
@@ -74,6 +74,12 @@ EQUIV_UNIT ?= nyk_out
 
 equivalence:
 	$(call EQUIV_CMD,$(EQUIV_UNIT),rtl/nyk_fec_z32.f,$(BUILD_DIR)/pnr/$(EQUIV_UNIT),$(BUILD_DIR)/equivalence/$(EQUIV_UNIT))
+
+# GATE-LEVEL RUNS OF THE WHOLE TOP AT LIFT = 32
+GATE_CASES ?= top_smoke_loopback top_reset
+
+gatelevel:
+	$(call GATELEVEL_CMD,$(TOP),rtl/nyk_fec_z32.f,$(BUILD_DIR)/gatelevel,$(GATE_CASES))
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
