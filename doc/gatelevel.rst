@@ -1,0 +1,101 @@
+Gate-level simulation
+=====================
+
+We run the synthesized netlist of the whole top at ``LIFT`` = 32 through
+top-level cases of the testbench, with the same trace checks as the RTL runs.
+``make gatelevel`` synthesizes ``rtl/nyk_fec_z32.f`` with the script of
+``make synth`` into ``build/gatelevel/synth`` and runs each case of
+``GATE_CASES`` (by default ``top_smoke_loopback`` and ``top_reset``) on the
+netlist in the second simulator, with every register and memory of the
+design unknown at the start. The target is outside CI.
+
+Set-up
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Netlist
+     - ``build/gatelevel/synth/nyk_fec.v``: 166,225 cells, 38,520 of them
+       registers, 34,676 um2, with the seven units kept as modules of their
+       own
+   * - Register files
+     - 74 of 32 x 46 and 20 of 64 x 64, simulated by
+       ``syn/regfile_models_asap7.v`` (``syn/macros.rst``)
+   * - Standard cells
+     - the kit's RVT Verilog models under
+       ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place, zero
+       delay with the specify blocks off
+   * - Simulator
+     - the second simulator, four-state, from unknown values
+       (``--start x``)
+   * - Testbench
+     - ``dv/tb`` with ``NYK_TB_NETLIST`` and ``NYK_TB_UNKNOWN_START``
+       defined, without the bound checkers (``--no-checkers``)
+
+The bound checkers are left out because they read signals inside the RTL
+units that synthesis renames or removes. The buffer probe that writes
+``decode.trc`` binds to ports of ``nyk_buf``, which the netlist keeps, so
+the checks of frame closes, decode entries and decode slack still run.
+``NYK_TB_NETLIST`` drops the ``LIFT`` parameter from the design instance,
+because the netlist has its size built in.
+
+With ``NYK_TB_UNKNOWN_START`` the testbench asserts that the valids, readies
+and ``irq`` are known from the second cycle of reset, and that these,
+``m_info_tlast`` and ``m_info_tuser`` are known in every cycle after reset.
+The AXI4-Lite responses and the output data are checked whenever their valid
+is high.
+
+Results
+-------
+
+Both default cases pass on the netlist, with every trace check and with
+every control output known after reset. The whole target took 36 seconds:
+19 for the synthesis on 2 threads, and 7 and 10 for the two cases,
+compilation included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Result
+     - Run time (s)
+   * - ``top_smoke_loopback``
+     - 16,000
+     - pass, 23 frames delivered, 15 counters checked
+     - 7
+   * - ``top_reset``
+     - 21,000
+     - pass, 26 frames delivered, a reset of 5 cycles in traffic
+     - 10
+
+Every trace file of both runs is identical to that of the RTL in the same
+simulator from the same start. We also ran the other 15 top-level cases at
+``LIFT`` = 32 on the same netlist in the same way, and all of them passed,
+in 8 to 47 seconds each. Their traces are identical to those of the RTL as
+well. The four other cases without ``z256`` in their names
+(``top_early_behind`` and ``top_rate_e0``, ``e2`` and ``e8``) run at
+``LIFT`` = 256 and do not apply to this netlist.
+
+To check that the runs can fail, we changed one ``AND2`` cell of ``nyk_out``
+into an ``OR2`` in a copy of the netlist. ``top_smoke_loopback`` then failed
+at once, with a valid output high in reset and unknown values on an output
+data bus.
+
+Limits
+------
+
+* The cells run without delays, so these runs say nothing about timing. The
+  timing is in ``doc/timing.rst`` and ``doc/layout.rst``.
+* The register-file models follow the assumptions of ``syn/macros.rst``,
+  chiefly that a read port holds its output while idle. The runs cannot show
+  that the real macros do.
+* No run starts from random two-state values. Verilator had not built the
+  netlist with the testbench after 35 minutes, and the second simulator's
+  random start, a trial mode there, did not finish ``top_smoke_loopback``
+  on the netlist within the 600 s limit of ``run_top.py``.
+* The bound checkers do not run on the netlist, so their properties are
+  covered only by the trace checks at the ports and by the RTL runs.
