@@ -80,10 +80,19 @@ well. The four other cases without ``z256`` in their names
 (``top_early_behind`` and ``top_rate_e0``, ``e2`` and ``e8``) run at
 ``LIFT`` = 256 and do not apply to this netlist.
 
-To check that the runs can fail, we changed one ``AND2`` cell of ``nyk_out``
-into an ``OR2`` in a copy of the netlist. ``top_smoke_loopback`` then failed
-at once, with a valid output high in reset and unknown values on an output
-data bus.
+To check that the runs can fail, we changed two copies of the netlist by
+hand and ran ``top_smoke_loopback`` on each. Both failed from the first cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Failure
+   * - One ``AND2`` cell of ``nyk_out`` made an ``OR2``
+     - a valid output high in reset, unknown values on an output data bus
+   * - The ``bvalid`` register of ``nyk_csr`` made to hold its value, as a
+       register without reset would
+     - ``s_axil_bvalid`` unknown after reset
 
 Limits
 ------
