@@ -353,6 +353,15 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
      - Every control output known after reset, and the checks above
      - 
 
+Netlist runs
+------------
+
+``make gatelevel`` synthesizes the whole top at LIFT = 32 and runs
+``top_smoke_loopback`` and ``top_reset`` on the netlist in the second
+simulator from unknown values, with the same trace checks and the check that
+every control output is known after reset. It runs outside CI, without the
+bound checkers, which bind to RTL internals (``doc/gatelevel.rst``).
+
 Unit benches
 ------------
 

@@ -52,7 +52,7 @@ the LLRs and asks the far end for a rate through our own frame headers.
 The specification is `doc/interface.rst`. The design note with the unit
 interfaces is `doc/architecture.rst`, and the estimator is specified in
 `doc/estimator.rst`. Synthesis results are in `doc/timing.rst`, layout in
-`doc/layout.rst`, proofs in `doc/formal.rst`, the review table in
+`doc/layout.rst`, netlist runs in `doc/gatelevel.rst`, proofs in `doc/formal.rst`, the review table in
 `doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
 
 ## Layout
@@ -99,6 +99,7 @@ targets:
 | `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
 | `make pnr` | synthesis and layout of each unit at LIFT = 32 on ASAP7 at the slow and fast corners, with a check of the reports (outside CI, about 10 minutes) |
 | `make equivalence` | equivalence of one routed unit with its RTL (`EQUIV_UNIT`, default `nyk_out`, outside CI) |
+| `make gatelevel` | synthesis of the whole top at LIFT = 32 and top-level cases on the netlist in the second simulator from unknown values (outside CI, under a minute) |
 
 Python 3 with NumPy, Verilator 5, slang, SymbiYosys and the tools named in
 `tools/` are needed.
@@ -129,6 +130,7 @@ conditional expression.
 | Worst hold slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +46.0 ps / -5.3 ps (`nyk_sync`), every other unit at least +6.7 ps | `make pnr` |
 | Routing after layout, LIFT = 32 | every net routed, no router DRC violation | every net routed and no violation in all seven units | `make pnr` |
 | Cells and area after layout, LIFT = 32 | none set | 244,501 cells, 42,664 um2 over seven units | `make pnr` |
+| Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | `top_smoke_loopback` and `top_reset` pass on the 166,225-cell netlist, and all 17 LIFT = 32 top-level cases give traces identical to the RTL's | `make gatelevel` |
 | Routed units equal to their RTL | every unit | all seven units, register files compared at their pins | `make equivalence` |
 | Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.0% of lines (494 of 499), 99.4% of branches (789 of 794), no exclusion, every cover point and checker cover property hit | `make coverage` |
 | Proofs of ownership, order, scoreboard, progress, register response and output flag | every property proved | six proofs unbounded (k-induction or PDR) at LIFT = 32, the check engine's flag bounded at depth 47, enough for one whole check at rate 0 only | `make formal` |
@@ -145,7 +147,7 @@ size has 163,353 cells.
 | Hold at the fast corner in `nyk_sync` | After layout on the final RTL a register that feeds itself through its enable misses hold at `BC` by 5.3 ps (best of the runs -0.1 ps), because the hold repair runs out of buffers. The 50 ps clock uncertainty applies to hold as well. |
 | Layout unit by unit | There is no top-level assembly of the seven units and no layout at LIFT = 256, so paths between units are timed only through the port budgets. |
 | Small synthesis margin | The whole design meets 600 MHz by 3 ps in the estimate. In their own unit runs the border flops `check_uncorrectable`, `check_bits` and `decode_done_stopped` of `nyk_dec` and `chk_rd_post_a` of `nyk_buf` are negative (-14.1 ps at worst), although every path across the whole design has at least +3 ps. |
-| Gate-level runs | The synthesized netlist has not been run through a top-level test, nor started from unknown values in the second simulator. |
+| Gate-level runs | Zero delay only, without the bound checkers (they bind to RTL internals), with our own register-file models (`syn/macros.rst`), and from unknown values only, because neither a Verilator build of the netlist nor a random two-state start finished in reasonable time. |
 | Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
 | Late close below full size | At Z below 256 a locked frame closes only when the next burst's header arrives, several hundred cycles after its stamp, so frames can be stopped at R - 200 after about six iterations, and with EARLY_STOP off every frame is. The specification allows it and the rate tests that need eight iterations run at Z = 256. |
 | Last frame before the line stops | A frame closes only once the position of the next header has been tested, so the last frame before the line goes quiet is delivered only when the line resumes (or at full size, when 128 more beats have arrived). |
