@@ -136,6 +136,11 @@ conditional expression.
 | Proofs of ownership, order, scoreboard, progress, register response and output flag | every property proved | six proofs unbounded (k-induction or PDR) at LIFT = 32, the check engine's flag bounded at depth 47, enough for one whole check at rate 0 only | `make formal` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
 
+A clean clone runs `.ci/run` in about 10 minutes on 8 cores: `make lint`
+8 s, `make elab` 1 s, `make test` 130 s, `make coverage` 315 s and
+`make mutants` 137 s one after the other, with `make formal` (590 s, most of
+it the bounded check-engine proof on one core) running alongside them.
+
 The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
 unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
 size has 163,353 cells.
