@@ -47,12 +47,22 @@ module nyk_buf_formal #(
   localparam SLOT_W = `NYK_SLOT_W;
   localparam ID_W = `NYK_BUF_ID_W;
 
+  wire [`NYK_TIME_W-1:0] time_now;
+  wire [    BUFFERS-1:0] decode_deadline;
+  wire                   check_start;
+  wire [       ID_W-1:0] check_buffer;
+  wire [`NYK_RATE_W-1:0] check_rate;
+  wire                   release_start;
+  wire [       ID_W-1:0] release_buffer;
+  wire [`NYK_RATE_W-1:0] release_rate;
+  wire                   release_fill;
+
   nyk_buf #(
       .LIFT(LIFT)
   ) dut (
       .clk                (clk),
       .rst                (rst),
-      .time_now           (),
+      .time_now           (time_now),
       .fill_start         (fill_start),
       .fill_grant         (),
       .fill_buffer        (),
@@ -72,7 +82,7 @@ module nyk_buf_formal #(
       .decode_rate        (),
       .decode_slot        (),
       .decode_age         (),
-      .decode_deadline    (),
+      .decode_deadline    (decode_deadline),
       .decode_done        (decode_done),
       .decode_done_buffer (decode_done_buffer),
       .decode_done_stopped(decode_done_stopped),
@@ -90,9 +100,9 @@ module nyk_buf_formal #(
       .dec_wr_word_b      (dec_wr_word_b),
       .dec_wr_post_a      (dec_wr_post_a),
       .dec_wr_post_b      (dec_wr_post_b),
-      .check_start        (),
-      .check_buffer       (),
-      .check_rate         (),
+      .check_start        (check_start),
+      .check_buffer       (check_buffer),
+      .check_rate         (check_rate),
       .chk_rd_valid       (chk_rd_valid),
       .chk_rd_word_a      (chk_rd_word_a),
       .chk_rd_word_b      (chk_rd_word_b),
@@ -102,10 +112,10 @@ module nyk_buf_formal #(
       .chk_rd_hard_b      (),
       .check_done         (check_done),
       .check_done_buffer  (check_done_buffer),
-      .release_start      (),
-      .release_buffer     (),
-      .release_rate       (),
-      .release_fill       (),
+      .release_start      (release_start),
+      .release_buffer     (release_buffer),
+      .release_rate       (release_rate),
+      .release_fill       (release_fill),
       .out_rd_valid       (out_rd_valid),
       .out_rd_column      (out_rd_column),
       .out_rd_post        (),
@@ -339,6 +349,136 @@ module nyk_buf_formal #(
             if (close_count - sequence_of[b] > close_count - sequence_of[c])
               assert (ahead[c] > ahead[b] && ahead[c] - ahead[b] >= RELEASE_GAP);
           end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef RELEASE_TIME
+  // RELEASE TIME FROM STAMP AND RATE
+  // The wrapper keeps the stamp, rate and fill flag of every closed frame and
+  // forms its release time R = stamp + 2F(e) + 128 with F(e) = 456 + 16e, all
+  // modulo 2^16. Rates above 8 are left free and follow the same formula.
+  localparam [15:0] DEADLINE_LEAD = 200;
+  localparam [15:0] CHECK_LEAD = 170;
+  localparam [15:0] OUTPUT_LEAD = (3 * LIFT / 8 - 1) + 8;
+  localparam [15:0] NEAREST = 202;
+  localparam [15:0] FARTHEST = 1296;
+  localparam [15:0] SPACING = 200;
+
+  function [15:0] latency;
+    input [3:0] rate;
+    begin
+      latency = 16'd2 * (16'd456 + 16'd16 * {12'd0, rate}) + 16'd128;
+    end
+  endfunction
+
+  reg  [15:0] stamp_of[0:BUFFERS-1];
+  reg  [ 3:0] rate_of[0:BUFFERS-1];
+  reg         fill_of[0:BUFFERS-1];
+  reg  [15:0] due[0:BUFFERS-1];
+  reg  [15:0] lead[0:BUFFERS-1];
+  wire [15:0] close_due = close_stamp + latency(close_rate);
+  wire        closing = !rst && close_valid && dut.fill_mask[close_buffer] &&
+                        !(abort_valid && abort_buffer == close_buffer);
+
+  always @(*) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      due[b]  = stamp_of[b] + latency(rate_of[b]);
+      lead[b] = due[b] - time_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (closing) begin
+      stamp_of[close_buffer] <= close_stamp;
+      rate_of[close_buffer]  <= close_rate;
+      fill_of[close_buffer]  <= close_fill;
+    end
+  end
+
+  // TIMING ASSUMPTIONS
+  // A frame closes 202 to 1296 cycles before its release time, and release
+  // times of frames held together are 200 to 1296 cycles apart in close
+  // order. The check engine is done before the release slot.
+  wire [15:0] close_lead = close_due - time_now;
+  always @(*) begin
+    if (closing) begin
+      assume (close_lead >= NEAREST && close_lead <= FARTHEST);
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (closed_mask[b]) assume (close_due - due[b] >= SPACING && close_due - due[b] <= FARTHEST);
+      end
+    end
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (!rst && dut.check_mask[b] && lead[b] == OUTPUT_LEAD + 16'd1)
+        assume (check_done && check_done_buffer == b);
+    end
+  end
+
+  // RELEASE TIME HELD
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (closed_mask[b]) assert (dut.release_time_reg[b*16+:16] == due[b]);
+      end
+    end
+  end
+
+  // SLOTS AT THEIR OFFSETS
+  // Every pulse names a frame whose time has come, and every frame that
+  // reaches a slot gets its pulse in that cycle.
+  reg [BUFFERS-1:0] deadline_owed;
+  reg [BUFFERS-1:0] check_owed;
+  reg [BUFFERS-1:0] release_owed;
+  reg [BUFFERS-1:0] free_owed;
+
+  always @(posedge clk) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      deadline_owed[b] <= !rst && dut.decode_mask[b] && !(decode_done && decode_done_buffer == b) &&
+                          lead[b] == DEADLINE_LEAD + 16'd1;
+      check_owed[b]    <= !rst && (dut.decode_mask[b] || dut.wait_mask[b]) && lead[b] == CHECK_LEAD + 16'd1;
+      release_owed[b]  <= !rst && (dut.check_mask[b] || dut.release_mask[b]) && lead[b] == OUTPUT_LEAD + 16'd1;
+      free_owed[b]     <= !rst && dut.release_mask[b] && lead[b] == 16'd0;
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (decode_deadline[b]) assert (dut.decode_mask[b] && lead[b] == DEADLINE_LEAD);
+        if (deadline_owed[b]) assert (decode_deadline[b]);
+        if (check_owed[b]) assert (check_start && check_buffer == b);
+        if (release_owed[b]) assert (release_start && release_buffer == b);
+        if (free_owed[b]) assert (dut.free_mask[b]);
+      end
+      if (check_start) begin
+        assert (dut.check_mask[check_buffer] && lead[check_buffer] == CHECK_LEAD);
+        assert (check_rate == rate_of[check_buffer]);
+      end
+      if (release_start) begin
+        assert (dut.release_mask[release_buffer] && lead[release_buffer] == OUTPUT_LEAD);
+        assert (release_rate == rate_of[release_buffer] && release_fill == fill_of[release_buffer]);
+      end
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  always @(*) begin
+    if (!rst) begin
+      assert (dut.deadline_probe_reg - time_now == DEADLINE_LEAD + 16'd1);
+      assert (dut.check_probe_reg - time_now == CHECK_LEAD + 16'd1);
+      assert (dut.release_probe_reg - time_now == OUTPUT_LEAD + 16'd1);
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (closed_mask[b]) begin
+          assert (lead[b] <= FARTHEST);
+          assert (dut.rate_reg[b*4+:4] == rate_of[b] && dut.fill_reg[b] == fill_of[b]);
+        end
+        if (dut.decode_mask[b] || dut.wait_mask[b]) assert (lead[b] > CHECK_LEAD);
+        if (dut.check_mask[b]) assert (lead[b] > OUTPUT_LEAD && lead[b] <= CHECK_LEAD);
+        if (dut.release_mask[b]) assert (lead[b] <= CHECK_LEAD);
+        for (c = 0; c < BUFFERS; c = c + 1) begin
+          if (b != c && closed_mask[b] && closed_mask[c]) assert (due[b] - due[c] >= SPACING);
         end
       end
     end
