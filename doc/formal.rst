@@ -39,6 +39,16 @@ Proofs
      - abc pdr
      - Proved, unbounded
      - under 1 s
+   * - ``csr_reset.sby``
+     - ``nyk_csr``
+     - abc pdr
+     - Proved, unbounded
+     - 7 s
+   * - ``csr_counter.sby``
+     - ``nyk_csr``
+     - smtbmc k-induction
+     - Proved, induction depth 3
+     - 4 s
    * - ``buf_ownership.sby``
      - ``nyk_buf``
      - smtbmc k-induction
@@ -49,6 +59,11 @@ Proofs
      - smtbmc k-induction
      - Proved, induction depth 4
      - 24 s
+   * - ``buf_release.sby``
+     - ``nyk_buf``
+     - smtbmc k-induction
+     - Proved, induction depth 3
+     - 9 s
    * - ``dec_scoreboard.sby``
      - ``nyk_dec_issue`` with ``nyk_dec_frame``
      - smtbmc k-induction
@@ -90,6 +105,69 @@ master's handshakes included, after reset in the first cycle.
 
 An access to an idle channel is thus accepted at once and answered two
 cycles later, whatever the master does with ``bready`` and ``rready``.
+
+Register reset
+~~~~~~~~~~~~~~
+
+``csr_reset.sby`` reads the same wrapper with ``RESET_RULES`` defined. As in
+``csr_response``, reset is held in the first cycle and ``rst`` is free in
+every later one, so a reset can come in any state of the bus, with a read or
+a write half accepted or waiting for its response. The proof adds:
+
+* ``s_axil_arready``, ``s_axil_awready`` and ``s_axil_wready`` are low in
+  every cycle with ``rst`` high and high in the first cycle after it.
+* ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low in every cycle
+  that follows a cycle with ``rst`` high. The specification lets these
+  registered outputs stay high in the first cycle of a reset, so that cycle
+  is not checked. The RTL gates them with ``rst`` and ``a_valid_reset``
+  checks that in simulation.
+* After a reset no ``s_axil_rvalid`` comes before a new read has been
+  accepted, and no ``s_axil_bvalid`` before both halves of a new write. An
+  access in flight at the reset is therefore never answered, and half a
+  write accepted before the reset is never paired with the other half after
+  it. The response rules of ``csr_response`` then hold for the new accesses.
+* In every cycle after a reset cycle the configuration outputs hold their
+  reset values (FORCED 0, FORCED_RATE 8, EARLY_STOP 1, HUNT_THRESHOLD 6,
+  LANE_CLASS 0xAAAA, the eight thresholds and HYSTERESIS 0x0080).
+* A read that samples its register before the first write since the reset
+  answers OKAY with the reset value. This covers ID, CONFIG, SYNC_CONFIG,
+  EST_CONFIG, THRESHOLD[0..7], HYSTERESIS, TABLE_COMMIT, IRQ_ENABLE,
+  COUNTER_CONTROL and the 15 counters. STATUS, ESTIMATE and IRQ_STATUS
+  follow their inputs and are left out.
+
+Event counters
+~~~~~~~~~~~~~~
+
+``formal/csr_counter.sv`` wraps ``nyk_csr`` with every input free, ``rst``
+included, and models the 15 counters as the specification states them. Each
+counter has a live value, which holds the events of every earlier cycle, and
+a snapshot. In a cycle without reset:
+
+* an event adds its increment (1, or ``check_corrected``, ``check_bits`` or
+  ``check_iterations`` with ``check_done``) to the live value, and a sum above
+  0xFFFFFFFF gives 0xFFFFFFFF,
+* SNAPSHOT copies the live value, so an event of the same cycle is not in the
+  snapshot and stays in the live value,
+* CLEAR sets the live value to the increment of its own cycle, and a
+  snapshot written together with it takes the value before the clear.
+
+Reset sets both to zero. SNAPSHOT and CLEAR act in cycle t + 1 of their
+write, and the model decodes them from the address, data and byte 0 strobe
+seen at the two handshakes. The events reach the counters by the register
+map, so a counter fed by the wrong event fails as well.
+
+No reset is needed at the start. The live counts, the snapshots and the
+registered increments start free and the model starts equal to them, with
+only the bus idle in the first cycle, so a count can start at 0xFFFFFFFF or
+just below it. The proof shows that:
+
+* every read of 0x100..0x138 answers OKAY with the model's snapshot of that
+  counter, as it stood in the cycle before the answer,
+* in every cycle each counter's ``count_next`` (its count with every earlier
+  event) equals the model's live value and its snapshot register the model's
+  snapshot,
+* a counter at 0xFFFFFFFF is still there a cycle later unless a clear came
+  in between.
 
 Frame buffers
 ~~~~~~~~~~~~~
@@ -136,6 +214,34 @@ It also proves that a frame in DECODE or WAIT moves to CHECK exactly at its
 check slot R - 170, and that a checked frame is released exactly at its
 release slot (``release_start`` at R - (3Z/8 - 1) - 8). The 16-bit timebase is
 modelled in full, wrap-around included.
+
+Release time
+~~~~~~~~~~~~
+
+``buf_release.sby`` reads ``formal/buf_ownership.sv`` with ``RELEASE_TIME``
+defined and without ``RELEASE_ORDER``. At each close the wrapper stores the
+frame's ``close_stamp``, ``close_rate`` and ``close_fill`` and forms
+R = stamp + 2F(e) + 128 with F(e) = 456 + 16e, modulo 2^16, from the
+specification's numbers rather than the RTL's constants. The timing
+assumptions of ``buf_order`` are restated in terms of this R:
+
+* a frame closes 202 to 1296 cycles before its R,
+* its R is 200 to 1296 cycles after that of every frame still held,
+* a frame still in CHECK at R - 20 gets its ``check_done`` in that cycle,
+  the last one before its release slot at Z = 32.
+
+With the assumptions of ``buf_ownership`` it proves for every closed frame:
+
+* the buffer's release time register equals R,
+* ``decode_deadline`` pulses at ``time_now`` = R - 200 while the frame is in
+  DECODE, and at no other time,
+* ``check_start`` names the buffer at R - 170 with the frame's rate as
+  ``check_rate``, and at no other time,
+* ``release_start`` names the buffer at R - (3Z/8 - 1) - 8, which is R - 19
+  at Z = 32, with the frame's rate and fill flag, and at no other time,
+* the buffer is FREE in the cycle after R.
+
+``close_rate`` is free, so rates above 8 are covered by the same formula.
 
 Decoder issue
 ~~~~~~~~~~~~~
@@ -217,6 +323,22 @@ Every proof was run against a planted fault in a copy of the RTL under
    * - ``csr_response``
      - ``s_axil_arready`` also low while ``s_axil_bvalid`` is high, and a read
        that never raises ``s_axil_rvalid``
+   * - ``csr_reset``
+     - ``rvalid_reg`` and ``bvalid_reg`` each kept through reset (the
+       response is still up after it), ``ar_held_reg`` and ``aw_held_reg``
+       each kept through reset (the ready stays low after it),
+       ``s_axil_arready`` not gated by ``rst``, THRESHOLD[3] reset to 0x0C53,
+       and the HYSTERESIS shadow reset to 0x0008. The state before the first
+       reset is free, so each fault already fails on that reset, at step 0
+       or 1, except the shadow fault, which a read finds at step 3.
+   * - ``csr_counter``
+     - a counter that wraps (counterexample at step 1, a count that reaches
+       0xFFFFFFFF and wraps on the next event), a clear that drops the increment of its cycle, a
+       snapshot of the count without the registered increment, CLEAR not
+       registered with the increments, FRAMES_SENT fed by the fill event,
+       and counter reads from the neighbouring counter. Each fails the
+       proof. The clear and snapshot faults leave the induction undecided,
+       and an 8-step BMC run finds them at step 2.
    * - ``buf_ownership``
      - slot pick always slot 0, a slot not freed by ``decode_done``, and
        write control registered for a buffer in WAIT as well as DECODE (each
@@ -226,6 +348,15 @@ Every proof was run against a planted fault in a copy of the RTL under
      - a RELEASE buffer that is never freed, and a RELEASE buffer freed at
        its release slot (the induction fails on the assertion that a freed
        buffer was released)
+   * - ``buf_release``
+     - L(e) from the rate stored for the buffer's previous frame instead of
+       ``close_rate``, an L(e) step of 16 instead of 32, a release time one
+       cycle late, the release slot one cycle late, the check slot one cycle
+       early, ``release_rate`` taken from the check pulse, and
+       ``decode_deadline`` at the check slot. The first three leave the
+       induction undecided, and a 6-step BMC run finds each at step 3. The
+       two slot faults fail at step 1, and the last two leave the induction
+       undecided.
    * - ``dec_scoreboard``
      - the bank B column left out of the hazard, and the lane choice ignoring
        ``frame_busy``
@@ -253,6 +384,11 @@ Not proved
   cycles from a frame being ready to complete to its ``decode_done`` was
   tried and left undecided by induction at depth 3, so it was dropped.
 * The write lanes themselves (``nyk_dec_lane``) and the datapaths.
+* The two ends of the release time. ``buf_release`` takes ``close_stamp``
+  as given, so that ``nyk_sync`` stamps a frame with the cycle of its last
+  LLR is not proved, and neither are the cycles from ``release_start`` to
+  ``m_info_tlast`` in ``nyk_out``. The top-level tests measure L(e) from
+  the last LLR to ``m_info_tlast`` for every rate.
 * Liveness in general. The bounds above are safety properties over a fixed
   number of cycles.
 
@@ -269,6 +405,13 @@ The concurrent SVA that match the proofs are:
    * - ``csr_response``
      - ``a_read_answer``, ``a_read_answer_cause``, ``a_write_answer``,
        ``a_write_answer_cause``, ``a_idle_accepts`` (``nyk_csr_checker``)
+   * - ``csr_reset``
+     - ``a_ready_reset``, ``a_valid_reset``, ``a_tables_reset``
+       (``nyk_csr_checker``)
+   * - ``csr_counter``
+     - No SVA. The register unit bench (``dv/unit/enc/tb_csr.sv``) compares
+       every counter read with its own reference and saturates
+       CORRECTED_BITS with 14-bit increments.
    * - ``buf_ownership``
      - ``one_state``, ``slots_busy_exact``, ``col_to_fill``,
        ``lane_to_decode``, ``dec_read_owner``, ``chk_read_owner``,
@@ -277,6 +420,9 @@ The concurrent SVA that match the proofs are:
    * - ``buf_order``
      - ``leaves_in_order``, ``release_time_check``, ``free_after_release``
        (``nyk_buf_checker``)
+   * - ``buf_release``
+     - ``deadline_time``, ``deadline_given``, ``check_time``,
+       ``release_time_check``, ``free_after_release`` (``nyk_buf_checker``)
    * - ``dec_scoreboard``
      - ``read_after_write_a``, ``read_after_write_b``, ``lanes_apart``,
        ``one_lane_a_frame`` (``nyk_dec_checker``)
