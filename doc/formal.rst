@@ -336,9 +336,8 @@ Every proof was run against a planted fault in a copy of the RTL under
        0xFFFFFFFF and wraps on the next event), a clear that drops the increment of its cycle, a
        snapshot of the count without the registered increment, CLEAR not
        registered with the increments, FRAMES_SENT fed by the fill event,
-       and counter reads from the neighbouring counter. Each fails the
-       proof. The clear and snapshot faults leave the induction undecided,
-       and an 8-step BMC run finds them at step 2.
+       and counter reads from the neighbouring counter (counterexamples at
+       steps 1 and 2)
    * - ``buf_ownership``
      - slot pick always slot 0, a slot not freed by ``decode_done``, and
        write control registered for a buffer in WAIT as well as DECODE (each
