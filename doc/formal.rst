@@ -332,8 +332,8 @@ Every proof was run against a planted fault in a copy of the RTL under
        reset is free, so each fault already fails on that reset, at step 0
        or 1, except the shadow fault, which a read finds at step 3.
    * - ``csr_counter``
-     - a counter that wraps (counterexample at step 1, a count that reaches
-       0xFFFFFFFF and wraps on the next event), a clear that drops the increment of its cycle, a
+     - a counter that wraps (a count that reaches 0xFFFFFFFF and wraps on
+       the next event), a clear that drops the increment of its cycle, a
        snapshot of the count without the registered increment, CLEAR not
        registered with the increments, FRAMES_SENT fed by the fill event,
        and counter reads from the neighbouring counter (counterexamples at
