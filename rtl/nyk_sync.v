@@ -49,12 +49,13 @@ module nyk_sync #(
   localparam [LLR_W-1:0] LLR_MOST_NEGATIVE = {1'b1, {(LLR_W - 1) {1'b0}}};
   localparam [LLR_W-1:0] LLR_LEAST = LLR_MOST_NEGATIVE + 1'b1;
   localparam [JOINED_W-1:0] NEXT_BEAT = LANES;
-  localparam DATA_W = 1 + BEAT_W + SEQ_W + TIME_W;
+  localparam DATA_W = 1 + BEAT_W + TIME_W;
 
   // The data waits for the hunter (four stages after its history), the tracker
   // command register and the late start of a frame behind an aborted copy, so
   // a frame's lane is set up before its first code beat arrives.
   localparam DATA_DELAY = 11;
+  localparam RING_DEPTH = DATA_DELAY - 1;
 
   // INPUT STAGE
   reg in_valid_reg;
@@ -178,23 +179,43 @@ module nyk_sync #(
   assign fill_start = start_valid;
 
   // DATA DELAY
-  reg [DATA_W-1:0] delay_reg[0:DATA_DELAY-1];
-  wire [DATA_W-1:0] delay_in = {in_valid_reg, in_llr_reg, in_seq_reg, in_stamp_reg};
-  integer stage;
+  // The delay is a ring written in place with a registered read, because a
+  // shift line needs hold buffers on every stage. The word at the write
+  // pointer is read in the cycle before it is overwritten, so the ring holds
+  // one word less than the delay.
+  reg [RING_DEPTH-1:0] ring_pointer_reg;  // one-hot
+  reg [DATA_W-1:0] ring_reg[0:RING_DEPTH-1];
+  reg [DATA_W-1:0] ring_word;
+  reg [DATA_W-1:0] delay_reg;
+  wire [DATA_W-1:0] delay_in = {in_valid_reg, in_llr_reg, in_stamp_reg};
+  integer entry;
 
-  always @(posedge clk) begin
-    delay_reg[0] <= delay_in;
-    for (stage = 1; stage < DATA_DELAY; stage = stage + 1) delay_reg[stage] <= delay_reg[stage-1];
-    if (rst) begin
-      for (stage = 0; stage < DATA_DELAY; stage = stage + 1) delay_reg[stage][DATA_W-1] <= 1'b0;
+  always @(*) begin
+    ring_word = {DATA_W{1'b0}};
+    for (entry = 0; entry < RING_DEPTH; entry = entry + 1) begin
+      ring_word = ring_word | ({DATA_W{ring_pointer_reg[entry]}} & ring_reg[entry]);
     end
   end
 
-  wire [DATA_W-1:0] delay_out = delay_reg[DATA_DELAY-1];
-  wire delay_valid = delay_out[DATA_W-1];
-  wire [BEAT_W-1:0] delay_llr = delay_out[DATA_W-2-:BEAT_W];
-  wire [SEQ_W-1:0] delay_seq = delay_out[TIME_W+:SEQ_W];
-  wire [TIME_W-1:0] delay_stamp = delay_out[TIME_W-1:0];
+  always @(posedge clk) begin
+    for (entry = 0; entry < RING_DEPTH; entry = entry + 1) begin
+      if (ring_pointer_reg[entry]) ring_reg[entry] <= delay_in;
+    end
+    delay_reg <= ring_word;
+    if (rst) begin
+      for (entry = 0; entry < RING_DEPTH; entry = entry + 1) ring_reg[entry][DATA_W-1] <= 1'b0;
+      delay_reg[DATA_W-1] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) ring_pointer_reg <= {{(RING_DEPTH - 1) {1'b0}}, 1'b1};
+    else ring_pointer_reg <= {ring_pointer_reg[RING_DEPTH-2:0], ring_pointer_reg[RING_DEPTH-1]};
+  end
+
+  wire delay_valid = delay_reg[DATA_W-1];
+  wire [BEAT_W-1:0] delay_llr = delay_reg[DATA_W-2-:BEAT_W];
+  wire [TIME_W-1:0] delay_stamp = delay_reg[TIME_W-1:0];
 
   // REALIGN
   // A frame at lane offset o > 0 takes lanes o..15 of one beat and 0..o-1 of
@@ -225,13 +246,19 @@ module nyk_sync #(
   always @(posedge clk) begin
     if (delay_valid) previous_llr_reg <= delay_llr;
     aligned_llr_reg   <= aligned_llr;
-    aligned_seq_reg   <= delay_seq;
     aligned_stamp_reg <= delay_stamp;
   end
 
+  // The sequence number of a beat is the count of valid beats since reset, so
+  // it is counted again here rather than carried through the delay.
   always @(posedge clk) begin
-    if (rst) aligned_valid_reg <= 1'b0;
-    else aligned_valid_reg <= delay_valid;
+    if (rst) begin
+      aligned_valid_reg <= 1'b0;
+      aligned_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      aligned_valid_reg <= delay_valid;
+      if (aligned_valid_reg) aligned_seq_reg <= aligned_seq_reg + 1'b1;
+    end
   end
 
   // LANES
@@ -286,19 +313,21 @@ module nyk_sync #(
 
   // COLUMN WRITE
   // Two lanes end a column in the same beat only while a tentative frame is
-  // written at Z below 256. Lane 1 then waits a cycle in the pending register,
-  // which is free again before either lane can end another column.
+  // written at Z below 256. Lane 1 then waits a cycle, which is free again
+  // before either lane can end another column. Only its last beat is kept in
+  // the pending register, because the lane's own staged beats are not
+  // overwritten before the end of that cycle.
   reg pending_valid_reg;
   reg [BUF_W-1:0] pending_buffer_reg;
   reg [COL_W-1:0] pending_index_reg;
-  reg [COLUMN_W-1:0] pending_llr_reg;
+  reg [BEAT_W-1:0] pending_llr_reg;
   wire both_columns = lane_column[0] && lane_column[1];
 
   always @(posedge clk) begin
     if (pending_valid_reg) begin
       col_buffer <= pending_buffer_reg;
       col_index <= pending_index_reg;
-      col_llr <= pending_llr_reg;
+      col_llr <= {pending_llr_reg, lane_llr[COLUMN_W+:COLUMN_W-BEAT_W]};
     end else if (lane_column[0]) begin
       col_buffer <= lane_buffer[0+:BUF_W];
       col_index <= lane_index[0+:COL_W];
@@ -310,7 +339,7 @@ module nyk_sync #(
     end
     pending_buffer_reg <= lane_buffer[BUF_W+:BUF_W];
     pending_index_reg <= lane_index[COL_W+:COL_W];
-    pending_llr_reg <= lane_llr[COLUMN_W+:COLUMN_W];
+    pending_llr_reg <= lane_llr[2*COLUMN_W-1-:BEAT_W];
   end
 
   always @(posedge clk) begin

@@ -95,10 +95,7 @@ module nyk_sync_hunter #(
 
   // STAGE 1 GROUP COUNTS AND CONTROL WORDS
   reg [OFFSETS*GROUPS*GROUP_W-1:0] s1_count_reg;
-  reg [OFFSETS-1:0] s1_cw_valid_reg;
-  reg [OFFSETS*FIELDS_W-1:0] s1_cw_reg;
   reg s1_valid_reg;
-  reg [SEQ_W-1:0] s1_seq_reg;
 
   wire [OFFSETS*GROUPS*GROUP_W-1:0] s1_count;
   wire [OFFSETS-1:0] s1_cw_valid;
@@ -156,17 +153,50 @@ module nyk_sync_hunter #(
 
   always @(posedge clk) begin
     s1_count_reg <= s1_count;
-    s1_cw_valid_reg <= s1_cw_valid;
-    s1_cw_reg <= s1_cw;
-    s1_seq_reg <= history_seq_reg;
   end
+
+  // CONTROL WORD RING
+  // The control words, their flags and the window's beat wait three cycles
+  // for the distances. They are kept in a ring written in place and read at
+  // the write pointer, which holds the word written three cycles before.
+  localparam CW_SLOTS = 3;
+  localparam CW_ENTRY_W = SEQ_W + OFFSETS + OFFSETS * FIELDS_W;
+  reg [CW_SLOTS-1:0] cw_pointer_reg;  // one-hot
+  reg [CW_ENTRY_W-1:0] cw_ring_reg[0:CW_SLOTS-1];
+  reg [CW_ENTRY_W-1:0] cw_entry;
+  integer slot;
+
+  always @(*) begin
+    cw_entry = {CW_ENTRY_W{1'b0}};
+    for (slot = 0; slot < CW_SLOTS; slot = slot + 1) begin
+      cw_entry = cw_entry | ({CW_ENTRY_W{cw_pointer_reg[slot]}} & cw_ring_reg[slot]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < CW_SLOTS; slot = slot + 1) begin
+      if (cw_pointer_reg[slot]) cw_ring_reg[slot] <= {history_seq_reg, s1_cw_valid, s1_cw};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) cw_pointer_reg <= {{(CW_SLOTS - 1) {1'b0}}, 1'b1};
+    else cw_pointer_reg <= {cw_pointer_reg[CW_SLOTS-2:0], cw_pointer_reg[CW_SLOTS-1]};
+  end
+
+  wire [SEQ_W-1:0] s3_seq = cw_entry[CW_ENTRY_W-1-:SEQ_W];
+  wire [OFFSETS-1:0] s3_cw_valid = cw_entry[OFFSETS*FIELDS_W+:OFFSETS];
+  wire [FIELDS_W-1:0] s3_cw[0:OFFSETS-1];
+
+  generate
+    for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_cw
+      assign s3_cw[offset] = cw_entry[offset*FIELDS_W+:FIELDS_W];
+    end
+  endgenerate
 
   // STAGE 2 DISTANCES
   reg [OFFSETS*DIST_W-1:0] s2_distance_reg;
-  reg [OFFSETS-1:0] s2_cw_valid_reg;
-  reg [OFFSETS*FIELDS_W-1:0] s2_cw_reg;
   reg s2_valid_reg;
-  reg [SEQ_W-1:0] s2_seq_reg;
   reg [OFFSETS*DIST_W-1:0] s2_distance;
   integer index;
   integer part;
@@ -183,18 +213,12 @@ module nyk_sync_hunter #(
 
   always @(posedge clk) begin
     s2_distance_reg <= s2_distance;
-    s2_cw_valid_reg <= s1_cw_valid_reg;
-    s2_cw_reg <= s1_cw_reg;
-    s2_seq_reg <= s1_seq_reg;
   end
 
   // STAGE 3 GOOD HEADERS AND CANDIDATES
   reg [OFFSETS-1:0] s3_good_reg;
   reg [OFFSETS-1:0] s3_fill_reg;
-  reg [OFFSETS-1:0] s3_cw_valid_reg;
-  reg [FIELDS_W-1:0] s3_cw_reg[0:OFFSETS-1];
   reg s3_valid_reg;
-  reg [SEQ_W-1:0] s3_seq_reg;
   reg [OFFSETS-1:0] s3_good;
   reg [OFFSETS-1:0] s3_fill;
   reg [DIST_W-1:0] distance;
@@ -212,15 +236,10 @@ module nyk_sync_hunter #(
   always @(posedge clk) begin
     s3_good_reg <= s3_good;
     s3_fill_reg <= s3_fill;
-    s3_cw_valid_reg <= s2_cw_valid_reg;
-    for (index = 0; index < OFFSETS; index = index + 1) begin
-      s3_cw_reg[index] <= s2_cw_reg[index*FIELDS_W+:FIELDS_W];
-    end
-    s3_seq_reg <= s2_seq_reg;
   end
 
   // STAGE 4 SELECTION
-  wire [OFFSETS-1:0] candidates = s3_good_reg & s3_cw_valid_reg;
+  wire [OFFSETS-1:0] candidates = s3_good_reg & s3_cw_valid;
   wire [OFFSETS-1:0] above_lock = ~({OFFSETS{1'b1}} >> ~lock_offset);
   wire [OFFSETS-1:0] candidates_after = candidates & above_lock;
   reg first_found;
@@ -246,17 +265,17 @@ module nyk_sync_hunter #(
   end
 
   always @(posedge clk) begin
-    result_seq <= s3_seq_reg;
+    result_seq <= s3_seq;
     lock_good <= s3_good_reg[lock_offset];
     lock_fill <= s3_fill_reg[lock_offset];
-    lock_cw_valid <= s3_cw_valid_reg[lock_offset];
-    lock_cw <= s3_cw_reg[lock_offset];
+    lock_cw_valid <= s3_cw_valid[lock_offset];
+    lock_cw <= s3_cw[lock_offset];
     first_valid <= first_found;
     first_offset <= first_index;
-    first_cw <= s3_cw_reg[first_index];
+    first_cw <= s3_cw[first_index];
     after_valid <= after_found;
     after_offset <= after_index;
-    after_cw <= s3_cw_reg[after_index];
+    after_cw <= s3_cw[after_index];
   end
 
   // STAGE VALIDS

@@ -30,15 +30,9 @@ module nyk_sync_start #(
   reg start_now_reg;
   reg [START_W-1:0] start_word_reg;
   reg [LATE_STAGES-1:0] late_valid_reg;
-  reg [START_W-1:0] late_word_reg[0:LATE_STAGES-1];
-  integer stage;
 
   always @(posedge clk) begin
-    start_word_reg   <= command_word;
-    late_word_reg[0] <= command_word;
-    for (stage = 1; stage < LATE_STAGES; stage = stage + 1) begin
-      late_word_reg[stage] <= late_word_reg[stage-1];
-    end
+    start_word_reg <= command_word;
   end
 
   always @(posedge clk) begin
@@ -51,10 +45,35 @@ module nyk_sync_start #(
     end
   end
 
+  // LATE COMMAND RING
+  // Every command is written in place, and the one at the write pointer is
+  // the command of five cycles before.
+  reg [LATE_STAGES-1:0] late_pointer_reg;  // one-hot
+  reg [START_W-1:0] late_word_reg[0:LATE_STAGES-1];
+  reg [START_W-1:0] late_word;
+  integer slot;
+
+  always @(*) begin
+    late_word = {START_W{1'b0}};
+    for (slot = 0; slot < LATE_STAGES; slot = slot + 1) begin
+      late_word = late_word | ({START_W{late_pointer_reg[slot]}} & late_word_reg[slot]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < LATE_STAGES; slot = slot + 1) begin
+      if (late_pointer_reg[slot]) late_word_reg[slot] <= command_word;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) late_pointer_reg <= {{(LATE_STAGES - 1) {1'b0}}, 1'b1};
+    else late_pointer_reg <= {late_pointer_reg[LATE_STAGES-2:0], late_pointer_reg[LATE_STAGES-1]};
+  end
+
   wire late_out = late_valid_reg[LATE_STAGES-1];
 
   assign start_valid = start_now_reg || late_out;
-  assign {start_lane, start_seq, start_fill, start_abort} =
-      late_out ? late_word_reg[LATE_STAGES-1] : start_word_reg;
+  assign {start_lane, start_seq, start_fill, start_abort} = late_out ? late_word : start_word_reg;
 
 endmodule
