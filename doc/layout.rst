@@ -18,7 +18,7 @@ same settings and constraints:
      - 11,143
      - 0
    * - ``nyk_sync``
-     - 14,512
+     - 18,789
      - 0
    * - ``nyk_buf``
      - 27,049
@@ -95,9 +95,17 @@ placed on the inputs of ``nyk_dec`` took 500 ps from its setup paths.
 Note that the uncertainty applies to hold as well as setup. Every path
 between two registers must then take the 50 ps and the flop's hold time, so
 hold repair pads many short paths (shift registers, pipeline copies). In
-``nyk_dec`` it inserted some 24,000 buffers, and in ``nyk_sync`` and
-``nyk_buf`` it stopped at its limit of buffers (a fifth of the cells) with a
-few paths short by less than 1 ps.
+``nyk_dec`` it inserted some 24,000 buffers, and in ``nyk_buf`` it stopped
+at its limit of buffers (a fifth of the cells) with a few paths short by less
+than 1 ps.
+
+A shift line is the worst case, because each stage feeds the next with no
+logic between them and needs two or three buffers a bit. In ``nyk_sync`` the
+delays of more than one cycle are therefore rings written in place
+(``architecture.rst``). A bit of a ring that is not written holds its value
+through the enable multiplexer, and that loop is short as well, so the hold
+repair still puts one buffer before most ring bits, which also pads the path
+from the write bus.
 
 Checks
 ------
@@ -115,7 +123,8 @@ start and end points.
 Results
 -------
 
-These are the figures of the last ``make pnr``. Cells exclude fill and tap
+These are the figures of the last ``make pnr`` of each unit, which for
+``nyk_sync`` is a later run than for the others. Cells exclude fill and tap
 cells and include buffers, the clock tree and the register files. Area is
 that of these cells, macros included.
 
@@ -147,17 +156,17 @@ that of these cells, macros included.
      - 45 s
      - pass
    * - ``nyk_sync``
-     - +281.4
-     - +46.0
-     - +967.2
-     - -5.3
-     - 22,697
-     - 3,070
-     - 5,251
-     - 23,561 of 23,561
+     - +303.5
+     - +56.7
+     - +900.3
+     - +8.7
+     - 24,446
+     - 3,242
+     - 6,026
+     - 25,307 of 25,307
      - 0
-     - 48 s
-     - hold missed at ``BC``
+     - 113 s
+     - pass
    * - ``nyk_buf``
      - +431.3
      - +59.2
@@ -222,31 +231,14 @@ that of these cells, macros included.
 Layout times are on 3 cores, with synthesis (under a minute a unit) before
 them. The whole ``make pnr`` takes about 10 minutes.
 
-Failing paths
--------------
-
-The one miss is hold at ``BC`` in ``nyk_sync``, where the hold repair ran
-out of buffers on a register that feeds itself through its enable:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Start point
-     - End point
-     - Slack (ps)
-   * - ``nyk_sync``
-     - ``g_lane[1].u_lane.end_stamp_reg[3][1]``
-     - the same register
-     - -5.3
-
 Runs
 ----
 
 Each unit was laid out twice while the settings were tuned, and once more
-with the same settings on the final RTL, which is the run above. The first
-run had the port delays counted from the ideal clock edge, hold repaired
-with no margin and ``nyk_buf`` at 45% utilization:
+with the same settings on the final RTL, which is the run above for every
+unit but ``nyk_sync``. The first run had the port delays counted from the
+ideal clock edge, hold repaired with no margin and ``nyk_buf`` at 45%
+utilization:
 
 .. list-table::
    :header-rows: 1
@@ -278,12 +270,73 @@ with no margin and ``nyk_buf`` at 45% utilization:
      - hold ``BC`` -0.3 ps
      - pass
 
+In the third run ``nyk_sync`` missed hold at ``BC`` by 5.3 ps, on
+``g_lane[1].u_lane.end_stamp_reg[3][1]``, a register that feeds itself
+through its enable. That path was not the cause. The hold repair had run out
+of buffers after padding the 11-stage shift line of the beat delay, the
+three stages of the hunter's control words and the late start commands,
+which alone took some 5,000 of its 7,180 buffers. We changed these to rings
+written in place, counted the beat number again after the delay instead of
+delaying it, and kept only one beat in the pending column register. With the
+settings unchanged, the unit was then laid out a fourth time, which is the
+run in the results above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``nyk_sync``
+     - Third run
+     - Fourth run (changed RTL)
+   * - Cells after synthesis
+     - 14,512
+     - 18,789
+   * - Registers after synthesis
+     - 4,503
+     - 4,324
+   * - Hold end points failing before repair
+     - 3,340
+     - 3,398
+   * - Hold TNS before repair (ps)
+     - -60,094
+     - -17,931
+   * - Hold buffers after the clock tree
+     - 3,263 (the limit)
+     - 4,190 (the limit)
+   * - Hold WNS left after the clock tree (ps)
+     - -27.8
+     - -1.7
+   * - Hold buffers after global routing
+     - 3,917 (the limit)
+     - 310
+   * - Setup / hold at ``WC`` (ps)
+     - +281.4 / +46.0
+     - +303.5 / +56.7
+   * - Setup / hold at ``BC`` (ps)
+     - +967.2 / -5.3
+     - +900.3 / +8.7
+   * - Cells / area (um2)
+     - 22,697 / 3,070
+     - 24,446 / 3,242
+   * - Nets routed, DRC
+     - 23,561 of 23,561, 0
+     - 25,307 of 25,307, 0
+   * - Layout time
+     - 48 s
+     - 113 s
+
+The number of failing end points hardly changed, because every bit of a ring
+still misses by a few picoseconds through its own enable. What changed is
+the size of each miss, so the hold repair now closes inside its limit after
+global routing. The enable and read multiplexers of the rings add about
+4,300 cells after synthesis, and the area after layout grew by 6%.
+
 Equivalence
 -----------
 
 ``make equivalence`` proves one routed unit (``nyk_out`` by default,
 ``EQUIV_UNIT`` for another) equivalent to its RTL, with the register files
-compared at their pins. The routed netlists of all seven units passed.
+compared at their pins. The routed netlists of all seven units passed, and
+so did that of the fourth ``nyk_sync`` run.
 
 What is left out
 ----------------
