@@ -61,7 +61,7 @@ def main():
         print("no test matched")
         return 1
 
-    log_dir = os.path.join(ROOT, "build", "test_logs")
+    log_dir = os.path.join(os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build")), "test_logs")
     os.makedirs(log_dir, exist_ok=True)
     passed = failed = expected_fail = 0
     running = []

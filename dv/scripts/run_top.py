@@ -11,8 +11,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.join(ROOT, "build", "top")
-SECOND_BUILD = os.path.join(ROOT, "build", "top_second")
+BUILD_ROOT = os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build"))
+BUILD = os.path.join(BUILD_ROOT, "top")
+SECOND_BUILD = os.path.join(BUILD_ROOT, "top_second")
 SECOND_SIM = os.environ.get("NYK_SECOND_SIM", os.path.join(ROOT, "tools", "sim_top.sh"))
 COVERAGE = os.environ.get("NYK_COVERAGE")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
@@ -250,10 +251,16 @@ def main():
                         help="leave the bound unit checkers out (debug only)")
     parser.add_argument("--simulator", choices=("verilator", "second"), default="verilator",
                         help="second: the team's four-state simulator, through tools/")
+    parser.add_argument("--build-dir", default=BUILD_ROOT,
+                        help="folder for the simulator builds and the run folders (default "
+                             "build, or NYK_BUILD_DIR)")
     parser.add_argument("--start", default="x",
                         help="start state of the design in the second simulator: x, random "
                              "or random:SEED")
     args = parser.parse_args()
+    global BUILD, SECOND_BUILD
+    BUILD = os.path.join(os.path.abspath(args.build_dir), "top")
+    SECOND_BUILD = os.path.join(os.path.abspath(args.build_dir), "top_second")
     if args.start != "x" and args.start != "random" and not args.start.startswith("random:"):
         parser.error(f"unknown start state {args.start}")
 
