@@ -201,6 +201,7 @@ module nyk_fec_tb #(
     int frames;
     int start;
     int last;
+    int last_start;
     int slack;
     int noise_gap;
     int beats;
@@ -221,8 +222,10 @@ module nyk_fec_tb #(
       corrupt_header(frame);
       beats = frame.beats.size();
       if (beats != frame_beats(frame.rate, LIFT)) fail("peer frame length");
+      // Frames start the period of the earlier frame apart, which below full
+      // size leaves a gap that depends on both rates.
       if (last < 0) start = scenario.get_int("peer.start", 4);
-      else start = last + frame_period(frame.rate) + slack - beats + 1;
+      else start = last_start + frame_period(peer_previous_rate) + slack;
       if (start < llr_next) start = llr_next;
 
       // GAP BEFORE THE FRAME
@@ -255,6 +258,7 @@ module nyk_fec_tb #(
         drive_llr(1'b1, lanes);
       end
       last = start + beats - 1;
+      last_start = start;
       peer_previous_rate = frame.rate;
     end
     drive_llr(1'b0, lanes);
