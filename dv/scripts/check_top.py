@@ -21,9 +21,11 @@ ALIGN_WORD = 0x4333BB8682D831EA
 ALIGN_MASK = (1 << 64) - 1
 RATE_RESET = 8
 REQUEST_UNLOCKED = 8
-# Time from a target change (CSR write or accepted request) to the first
-# frame start that must act on it.
-TARGET_LATENCY = 256
+# REQUEST must be 8 in a frame whose last this many cycles were surely out of
+# lock, since the delay from the lock events to rx_locked is not specified.
+REQUEST_LOCK_WINDOW = 256
+# Accepted requests this close to a decision of ours are counted as landing on it.
+LANDING_SPAN = 16
 # An information frame complete in cycle t goes into the first frame starting at t + 200 or later.
 FILL_DECISION_LEAD = 200
 # Frames still decoding this long before release are stopped, below full size.
@@ -507,10 +509,30 @@ def check_transmit(run, segment, report, summary, shifts, events):
     summary["rates_tx"] = sorted(set(summary.get("rates_tx", [])) | {f["rate"] for f in frames})
 
     # RATE POLICY
-    targets = tx_policy.target_timeline(run["csr"].get(segment, []), events)
-    lock = tx_policy.lock_timeline(events)
-    for message in tx_policy.check(frames, targets, lock, TARGET_LATENCY):
+    csr_rows = run["csr"].get(segment, [])
+    cycles = tx_policy.handshakes(run["dir"], segment)
+    if cycles is None:
+        report.fail(f"seg {segment}: no AXI trace, so the rate policy cannot be checked")
+        return frames
+    effects, reads = cycles
+    if len(effects) != sum(1 for row in csr_rows if row[3] == "W") or \
+            len(reads) != sum(1 for row in csr_rows if row[3] == "R"):
+        report.fail(f"seg {segment}: the AXI trace and the csr trace hold different accesses")
+    accepted = tx_policy.accepted_requests(events)
+    bounds = tx_policy.RequestBounds(accepted, tx_policy.status_requests(csr_rows, reads))
+    for message in bounds.problems[:6]:
         report.fail(f"seg {segment}: {message}")
+    targets = (tx_policy.config_timeline(csr_rows, effects), bounds.timeline())
+    lock = tx_policy.lock_timeline(events)
+    for message in tx_policy.check(frames, targets, lock, REQUEST_LOCK_WINDOW, summary):
+        report.fail(f"seg {segment}: {message}")
+    spans, pinned = bounds.summary()
+    summary["peer_requests_accepted"] = summary.get("peer_requests_accepted", 0) + len(accepted)
+    summary["peer_requests_pinned"] = summary.get("peer_requests_pinned", 0) + pinned
+    summary["peer_request_spans"] = summary.get("peer_request_spans", []) + spans
+    landings = tx_policy.landings(frames, accepted, LANDING_SPAN)
+    summary["request_landings"] = summary.get("request_landings", []) + landings
+    summary["requests_at_decision"] = len(summary["request_landings"])
     summary["tx_changes"] = summary.get("tx_changes", 0) + sum(
         1 for a, b in zip(frames, frames[1:]) if a["rate"] != b["rate"])
     del last
@@ -829,7 +851,9 @@ EVENT_BITS = {"lock_lost": 0, "frame_dropped": 1, "uncorrectable": 2, "framing_e
 
 def check_status(run, segment, transactions, line_frames, report, summary):
     model_events = transactions.events
-    _, request = tx_policy.target_timeline([], model_events)
+    request = tx_policy.Timeline(RATE_RESET)
+    for cycle, value in tx_policy.accepted_requests(model_events):
+        request.add(cycle, cycle + 32, value)
     lock = tx_policy.lock_timeline(model_events)
     rx_rate = tx_policy.Timeline(RATE_RESET)
     for event in model_events:

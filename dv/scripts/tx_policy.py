@@ -1,7 +1,22 @@
-"""Transmit rate policy: countdown rules and target following of the line frames."""
+"""Transmit rate policy: countdown rules and the target of every frame decision."""
+import os
 
 RATE_RESET = 8
 REQUEST_UNLOCKED = 8
+# The encoder decides a frame and samples its target this long before the first beat.
+DECISION_LEAD = 4
+# A STATUS read accepted in cycle t shows the peer's request of a cycle from
+# t - 1 to t + 1: STATUS lags its input by one cycle, and the read may take
+# STATUS in its handshake cycle or the next.
+STATUS_EARLY = 1
+STATUS_LATE = 1
+# The specification gives no delay from the last LLR of the header that
+# completes a request to the cycle in which the transmitter can use it. When no
+# STATUS read bounds a change, it is taken to be in force before the far end's
+# next header can end, which is at least F(0) cycles later.
+REQUEST_SETTLE = 456
+# A change whose bounds lie at most this far apart counts as pinned.
+PIN_WIDTH = 8
 
 
 class Timeline:
@@ -30,22 +45,110 @@ class Timeline:
         return {self.value(t, late) for t in times for late in (False, True)}
 
 
-def target_timeline(csr_rows, events):
-    """Target rate from CONFIG writes (forced mode) and the peer's accepted requests."""
+# HANDSHAKES
+def handshakes(run_dir, segment):
+    """Effect cycle of every write and handshake cycle of every read, in order, or None."""
+    path = os.path.join(run_dir, "axi.trc")
+    if not os.path.exists(path):
+        return None
+    cycles = {"AW": [], "W": [], "AR": []}
+    with open(path) as handle:
+        for line in handle:
+            row = line.split()
+            if row and int(row[0]) == segment and row[2] in cycles:
+                cycles[row[2]].append(int(row[1]))
+    effects = [max(aw, w) + 1 for aw, w in zip(cycles["AW"], cycles["W"])]
+    return effects, cycles["AR"]
+
+
+def config_timeline(csr_rows, effects):
+    """(FORCED, FORCED_RATE) in force from the cycle after each write's effect cycle."""
     config = Timeline((0, RATE_RESET))
-    value = (0, RATE_RESET)
-    for row in csr_rows:
-        if row[3] != "W" or int(row[4], 16) & ~3 != 0x004 or int(row[7]) != 0:
+    writes = [row for row in csr_rows if row[3] == "W"]
+    for row, effect in zip(writes, effects):
+        if int(row[4], 16) & ~3 != 0x004 or int(row[7]) != 0:
             continue
         data, strobe = int(row[5], 16), int(row[6], 16)
         if strobe & 1:
-            value = (data & 1, (data >> 4) & 0xF)
-            config.add(int(row[1]), int(row[2]), value)
-    request = Timeline(RATE_RESET)
-    for event in events:
-        if event["kind"] == "peer_request":
-            request.add(event["cycle"], event["cycle"] + 32, event["value"])
-    return config, request
+            config.add(effect + 1, effect + 1, (data & 1, (data >> 4) & 0xF))
+    return config
+
+
+# PEER REQUEST
+def accepted_requests(events):
+    """Cycle of the LLR that completes each new peer request in the model, and its value."""
+    return [(e["cycle"], e["value"]) for e in events if e["kind"] == "peer_request"]
+
+
+def status_requests(csr_rows, reads):
+    """Handshake cycle and PEER_REQUEST field of every STATUS read."""
+    rows = [row for row in csr_rows if row[3] == "R"]
+    out = []
+    for row, cycle in zip(rows, reads):
+        if int(row[4], 16) & ~3 == 0x010 and int(row[7]) == 0:
+            out.append((cycle, int(row[5], 16) >> 16 & 0xF))
+    return out
+
+
+class RequestBounds:
+    """When each accepted request came into force, bounded by the model and by STATUS reads.
+
+    A change cannot be in force before the model accepts it. A STATUS read that
+    already shows it bounds it from above, and one that still shows the
+    previous value from below.
+    """
+
+    def __init__(self, accepted, reads):
+        self.accepted = accepted
+        self.values = [RATE_RESET] + [value for _, value in accepted]
+        count = len(accepted)
+        self.earliest = [cycle for cycle, _ in accepted]
+        self.latest = [None] * count
+        self.problems = []
+        index = 0
+        for cycle, shown in reads:
+            reachable = sum(1 for c, _ in accepted if c <= cycle + STATUS_LATE)
+            match = next((i for i in range(reachable, index - 1, -1)
+                          if self.values[i] == shown), None)
+            if match is None:
+                self.problems.append(f"STATUS read at {cycle} shows PEER_REQUEST {shown}, the "
+                                     f"model holds {self.values[index:reachable + 1]} by then")
+                continue
+            index = match
+            if match > 0:
+                bound = cycle + STATUS_LATE
+                if self.latest[match - 1] is None or bound < self.latest[match - 1]:
+                    self.latest[match - 1] = bound
+            if match < count:
+                self.earliest[match] = max(self.earliest[match], cycle - STATUS_EARLY + 1)
+
+        # Changes come into force in order.
+        self.read_bound = [value is not None for value in self.latest]
+        for k in range(count):
+            if self.latest[k] is None:
+                self.latest[k] = accepted[k][0] + REQUEST_SETTLE
+        for k in range(count - 2, -1, -1):
+            self.latest[k] = min(self.latest[k], self.latest[k + 1])
+        for k in range(1, count):
+            self.earliest[k] = max(self.earliest[k], self.earliest[k - 1])
+        for k in range(count):
+            if self.earliest[k] > self.latest[k]:
+                self.problems.append(
+                    f"peer request {self.values[k + 1]} accepted at {accepted[k][0]}: STATUS "
+                    f"shows it in force by {self.latest[k]} but not before {self.earliest[k]}")
+
+    def timeline(self):
+        request = Timeline(RATE_RESET)
+        for k, (_, value) in enumerate(self.accepted):
+            request.add(self.earliest[k], max(self.earliest[k], self.latest[k]), value)
+        return request
+
+    def summary(self):
+        """Bounds of each change relative to the model's acceptance, and how many are pinned."""
+        spans = [(self.earliest[k] - cycle, self.latest[k] - cycle)
+                 for k, (cycle, _) in enumerate(self.accepted) if self.read_bound[k]]
+        pinned = sum(1 for low, high in spans if high - low <= PIN_WIDTH)
+        return spans, pinned
 
 
 def lock_timeline(events):
@@ -58,19 +161,28 @@ def lock_timeline(events):
     return lock
 
 
-def possible_targets(targets, first, last):
+def possible_targets(targets, cycle):
     config, request = targets
     out = set()
-    for forced, rate in config.possible(first, last):
+    for forced, rate in config.possible(cycle, cycle):
         if forced:
             out.add(rate)
         else:
-            out |= request.possible(first, last)
+            out |= request.possible(cycle, cycle)
     return out
 
 
-def check(frames, targets, lock, window):
-    """Messages for every broken rule, empty when the policy holds."""
+# POLICY
+def check(frames, targets, lock, lock_window, stats=None):
+    """Messages for every broken rule, empty when the policy holds.
+
+    Every frame outside a countdown must announce exactly the target that
+    its decision cycle saw. Where that cycle falls inside the bounds of a
+    change, either value is accepted and the frame is counted as open.
+    """
+    stats = {} if stats is None else stats
+    stats.setdefault("decisions_exact", 0)
+    stats.setdefault("decisions_open", 0)
     messages = []
     if frames[0]["rate"] != RATE_RESET:
         messages.append(f"first line frame at rate {frames[0]['rate']}, expected {RATE_RESET}")
@@ -104,20 +216,28 @@ def check(frames, targets, lock, window):
                                 f"{previous['rate']} without a countdown")
 
         if free:
-            allowed = possible_targets(targets, start - window, start)
-            announces = frame["next"] != frame["rate"]
-            if announces:
-                if frame["countdown"] != 3:
-                    messages.append(f"frame at {start}: announcement with COUNTDOWN "
-                                    f"{frame['countdown']}")
-                if frame["next"] not in allowed:
-                    messages.append(f"frame at {start}: announces {frame['next']}, target was "
-                                    f"{sorted(allowed)}")
-            elif len(allowed) == 1 and frame["rate"] not in allowed:
-                messages.append(f"frame at {start}: target {sorted(allowed)[0]} differs from "
-                                f"rate {frame['rate']} but no change is announced")
+            decision = start - DECISION_LEAD
+            allowed = possible_targets(targets, decision)
+            if len(allowed) == 1:
+                stats["decisions_exact"] += 1
+                target = next(iter(allowed))
+                want = (target, 3) if target != frame["rate"] else (frame["rate"], 0)
+                if (frame["next"], frame["countdown"]) != want:
+                    messages.append(f"frame at {start}: NEXT {frame['next']} COUNTDOWN "
+                                    f"{frame['countdown']} at rate {frame['rate']}, the target "
+                                    f"at its decision ({decision}) was {target}")
+            else:
+                stats["decisions_open"] += 1
+                announces = frame["next"] != frame["rate"]
+                if announces and (frame["countdown"] != 3 or frame["next"] not in allowed):
+                    messages.append(f"frame at {start}: announces {frame['next']} with COUNTDOWN "
+                                    f"{frame['countdown']}, the target at its decision "
+                                    f"({decision}) was one of {sorted(allowed)}")
+                if not announces and frame["rate"] not in allowed:
+                    messages.append(f"frame at {start}: no change announced, the target at its "
+                                    f"decision ({decision}) was one of {sorted(allowed)}")
 
-        locked = lock.possible(start - window, start)
+        locked = lock.possible(start - lock_window, start)
         if locked == {False} and frame["request"] != REQUEST_UNLOCKED:
             messages.append(f"frame at {start}: REQUEST {frame['request']} while the receiver "
                             "is out of lock")
@@ -126,3 +246,20 @@ def check(frames, targets, lock, window):
             break
         previous = frame
     return messages
+
+
+def landings(frames, accepted, span):
+    """Offset of each accepted request from the nearest decision of a free frame."""
+    decisions = []
+    previous = None
+    for frame in frames:
+        if previous is None or not (previous["next"] != previous["rate"]
+                                    and previous["countdown"] > 0):
+            decisions.append(frame["start"] - DECISION_LEAD)
+        previous = frame
+    out = []
+    for cycle, _ in accepted:
+        near = [cycle - d for d in decisions if abs(cycle - d) <= span]
+        if near:
+            out.append(min(near, key=abs))
+    return out
