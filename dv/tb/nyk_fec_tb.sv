@@ -205,6 +205,7 @@ module nyk_fec_tb #(
     int slack;
     int noise_gap;
     int beats;
+    int offset;
     frames = scenario.get_int("peer.frames", 0);
     slack = scenario.get_int("peer.slack", 0);
     noise_gap = scenario.get_int("peer.noise_gaps", 0);
@@ -227,6 +228,7 @@ module nyk_fec_tb #(
       if (last < 0) start = scenario.get_int("peer.start", 4);
       else start = last_start + frame_period(peer_previous_rate) + slack;
       if (start < llr_next) start = llr_next;
+      if (last >= 0 && aim_offset(frame.index, offset)) start = aimed_start(start, offset);
 
       // GAP BEFORE THE FRAME
       while (llr_next < start) begin
@@ -307,6 +309,84 @@ module nyk_fec_tb #(
       end
     end
   end
+
+  // OUR FRAMES ON THE LINE
+  // The last of our headers seen on m_code, from which the peer predicts our
+  // next frame decisions when it aims its own headers at them.
+  int          ours_start = -1;
+  int          ours_rate = 8;
+  int          ours_next = 8;
+  int          ours_countdown = 0;
+  bit [15:0]   ours_beats[8];
+  int          aim_at[int];
+  int          aim_step = 200;
+
+  always @(posedge clk) begin
+    bit [63:0] align;
+    bit [31:0] word;
+    if (rst) begin
+      ours_start <= -1;
+    end else if (started && m_code_valid) begin
+      for (int k = 0; k < 7; k++) ours_beats[k] = ours_beats[k+1];
+      ours_beats[7] = m_code_data;
+      align = {ours_beats[3], ours_beats[2], ours_beats[1], ours_beats[0]};
+      word = {ours_beats[5], ours_beats[4]};
+      if ((align == AlignWord || align == ~AlignWord) && word == {ours_beats[7], ours_beats[6]} &&
+          peer_word_valid(word)) begin
+        ours_start <= seg_cycle - 7;
+        ours_rate <= int'(word[3:0]);
+        ours_next <= int'(word[7:4]);
+        ours_countdown <= int'(word[9:8]);
+      end
+    end
+  end
+
+  function automatic bit aim_offset(int frame, output int offset);
+    int first;
+    bit found;
+    found = 1'b0;
+    foreach (aim_at[f]) begin
+      if (f <= frame && (!found || f > first)) begin
+        first = f;
+        found = 1'b1;
+      end
+    end
+    if (found) offset = aim_at[first];
+    return found;
+  endfunction
+
+  // The start that puts the last beat of the peer's header `offset` cycles
+  // after one of our predicted decisions, at most aim_step cycles after the
+  // earliest start. A larger delay would leave the frame before it too little
+  // decoding time, so the peer then moves only aim_step closer.
+  function automatic int aimed_start(int earliest, int offset);
+    int shift;
+    int header_end;
+    int frame_start;
+    int rate;
+    int next_rate;
+    int countdown;
+    int decision;
+    int delay;
+    if (ours_start < 0) return earliest;
+    shift = global_cycle - seg_cycle;
+    header_end = earliest + 7 - shift;
+    frame_start = ours_start;
+    rate = ours_rate;
+    next_rate = ours_next;
+    countdown = ours_countdown;
+    for (int k = 0; k < 8; k++) begin
+      frame_start += frame_period(rate);
+      if (next_rate != rate && countdown == 0) rate = next_rate;
+      else if (next_rate != rate) countdown--;
+      decision = frame_start - 4;
+      if (decision + offset >= header_end) begin
+        delay = decision + offset - header_end;
+        return earliest + ((delay > aim_step) ? aim_step : delay);
+      end
+    end
+    return earliest;
+  endfunction
 
   // LOOPBACK DRIVER
   task automatic loopback_driver();
@@ -901,6 +981,12 @@ module nyk_fec_tb #(
       void'($sscanf(items[k], "peer.request %d %d", frame, value));
       peer.request_at[frame] = value;
     end
+    scenario.select("peer.aim", items);
+    foreach (items[k]) begin
+      void'($sscanf(items[k], "peer.aim %d %d", frame, value));
+      aim_at[frame] = value;
+    end
+    aim_step = scenario.get_int("peer.aim_step", 200);
     scenario.select("peer.fill", items);
     foreach (items[k]) begin
       void'($sscanf(items[k], "peer.fill %d %d %d", frame, count, value));
