@@ -180,6 +180,9 @@ def scenario_lines(case):
             value = header.resolve(value)
         lines.append(f"fw.{key} {value}")
     for item in case.get("rst", []):
+        item = list(item)
+        if header is not None:
+            item[3:] = [f"{header.resolve(f):x}" for f in item[3:]]
         lines.append("rst " + " ".join(str(f) for f in item))
     return lines
 
@@ -250,12 +253,18 @@ def main():
                         help="leave the bound unit checkers out (debug only)")
     parser.add_argument("--simulator", choices=("verilator", "second"), default="verilator",
                         help="second: the team's four-state simulator, through tools/")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build"),
+                        help="folder for the simulator builds and run folders (default build)")
     parser.add_argument("--start", default="x",
                         help="start state of the design in the second simulator: x, random "
                              "or random:SEED")
     args = parser.parse_args()
     if args.start != "x" and args.start != "random" and not args.start.startswith("random:"):
         parser.error(f"unknown start state {args.start}")
+    global BUILD, SECOND_BUILD
+    build_dir = os.path.abspath(args.build_dir)
+    BUILD = os.path.join(build_dir, "top")
+    SECOND_BUILD = os.path.join(build_dir, "top_second")
 
     path = args.case if os.path.exists(args.case) else os.path.join(CASES, args.case + ".json")
     with open(path) as handle:
