@@ -842,7 +842,7 @@ def add_cut_frame(run, segment, line_frames, events):
 
 
 # RESET
-def reset_cover(run, segment, transactions, report, summary):
+def reset_cover(run, segment, transactions, line_frames, report, summary):
     """What was in flight when the reset that ends this segment came."""
     from check_top import segment_span, framing, latency
     from est_check import CLOSE_DELAYS
@@ -864,6 +864,38 @@ def reset_cover(run, segment, transactions, report, summary):
     report.note(f"seg {segment}: reset with {len(in_decode)} frames in decode, peer "
                 f"{'in' if peer_mid else 'between'} frames, s_info "
                 f"{'in mid-frame' if partial else 'between frames'} ({len(rows) - whole} loose beats)")
+
+    # PHASE THAT THE RESET HIT
+    phase = run.get("reset_phase", {}).get(segment + 1, "plain")
+    summary["reset_phases"] = sorted(set(summary.get("reset_phases", [])) | {phase})
+    edge = run.get("reset_edge", {}).get(segment + 1)
+    if edge is None:
+        report.fail(f"seg {segment}: the first reset cycle was not logged")
+        return
+    info_valid, info_last, write_taken, read_taken = edge[:4]
+    beats = run["minfo"].get(segment, [])
+    closed = max((k for k, r in enumerate(beats) if int(r[3])), default=-1)
+    trailing = len(beats) - closed - 1
+    per_info = 24 * run["lift"] // 64
+    # The tlast beat, or the one before it, was due in the first reset cycle.
+    if trailing == per_info - 1:
+        summary["reset_in_tlast_beat"] = summary.get("reset_in_tlast_beat", 0) + 1
+    if trailing == per_info - 2:
+        summary["reset_before_tlast_beat"] = summary.get("reset_before_tlast_beat", 0) + 1
+    if write_taken or read_taken:
+        summary["reset_on_response"] = summary.get("reset_on_response", 0) + 1
+
+    # RATE CHANGES RUNNING AT THE RESET
+    sent = [f for f in line_frames if f["start"] <= last]
+    if sent and sent[-1]["next"] != sent[-1]["rate"]:
+        summary["reset_tx_pending"] = summary.get("reset_tx_pending", 0) + 1
+    heard = [p for p in run["peer"] if p["start"] <= last_global]
+    if heard and heard[-1]["next"] != heard[-1]["rate"]:
+        summary["reset_peer_pending"] = summary.get("reset_peer_pending", 0) + 1
+    report.note(f"seg {segment}: reset phase {phase}, m_info valid/last {info_valid}/{info_last} "
+                f"in its first cycle after {trailing} beats of an open frame, our line "
+                f"{'in a countdown' if sent and sent[-1]['next'] != sent[-1]['rate'] else 'steady'}, "
+                f"peer {'in a countdown' if heard and heard[-1]['next'] != heard[-1]['rate'] else 'steady'}")
 
 
 def check_segment(run, segment, transactions, predicted, line_frames, info_out, events, report,
@@ -899,7 +931,7 @@ def check_segment(run, segment, transactions, predicted, line_frames, info_out, 
     if option.get("fill_sequence"):
         check_fill_sequence(run, segment, line_frames, report, summary)
     if option.get("reset_cover"):
-        reset_cover(run, segment, transactions, report, summary)
+        reset_cover(run, segment, transactions, line_frames, report, summary)
         if segment > 0:
             summary["delivered_after_reset"] = min(summary.get("delivered_after_reset", 1 << 30),
                                                    len(info_out))

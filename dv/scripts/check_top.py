@@ -76,8 +76,11 @@ def load_run(run_dir):
         run["case"] = json.load(handle)
     run["lift"] = run["case"].get("lift", 32)
     rows = read_rows(os.path.join(run_dir, "segments.trc"))
-    run["segments"] = {int(r[0]): int(r[1]) for r in rows if r[0] != "first"}
+    run["segments"] = {int(r[0]): int(r[1]) for r in rows if r[0].isdigit()}
     run["first_cycle"] = [[int(v) for v in r[2:]] for r in rows if r[0] == "first"]
+    run["reset_length"] = {int(r[1]): int(r[2]) for r in rows if r[0] == "length"}
+    run["reset_phase"] = {int(r[1]): r[3] for r in rows if r[0] == "length"}
+    run["reset_edge"] = {int(r[1]): [int(v) for v in r[2:]] for r in rows if r[0] == "edge"}
     segments = sorted(run["segments"])
     run["llr"] = by_segment(read_rows(os.path.join(run_dir, "llr.trc")), segments)
     run["minfo"] = by_segment(read_rows(os.path.join(run_dir, "minfo.trc")), segments)
@@ -103,6 +106,8 @@ def segment_span(run, segment):
         resets = [r for r in run["case"].get("rst", [])]
         next_base = min(later)
         length = [r[1] for r in resets if r[0] + r[1] + 1 == next_base]
+        if segment + 1 in run.get("reset_length", {}):
+            length = [run["reset_length"][segment + 1]]
         last = next_base - (length[0] if length else 1) - 1
     else:
         last = run["end"] - 1
@@ -505,6 +510,7 @@ def check_transmit(run, segment, report, summary, shifts, events):
     summary["data_sent"] = summary.get("data_sent", 0) + sent
     summary["fill_sent"] = summary.get("fill_sent", 0) + sum(1 for f in frames if f["fill"])
     summary["rates_tx"] = sorted(set(summary.get("rates_tx", [])) | {f["rate"] for f in frames})
+    summary.setdefault("rates_tx_by_segment", {})[str(segment)] = sorted({f["rate"] for f in frames})
 
     # RATE POLICY
     targets = tx_policy.target_timeline(run["csr"].get(segment, []), events)
@@ -950,7 +956,8 @@ def main():
             check_decode_slack(run, segment, predicted, report, summary)
         est_check.check_estimator(run, segment, segment_span(run, segment)[0], transactions,
                                   line_frames, report, summary)
-        loop_check.check_follow(run, line_frames, info_out, transactions, report, summary)
+        loop_check.check_follow(run, segment, line_frames, info_out, transactions, report,
+                                  summary)
         loop_check.check_fill_payload(run, segment, line_frames, report, summary)
         if "firmware" in run["case"]:
             check_firmware.check_segment(run, segment, transactions, predicted, line_frames,
@@ -971,9 +978,14 @@ def main():
             if summary.get(key[4:], 0) > wanted:
                 report.fail(f"{key[4:]} is {summary.get(key[4:], 0)}, the scenario allows at "
                             f"most {wanted}")
-        elif key in ("rates_rx", "rates_tx"):
+        elif key in ("rates_rx", "rates_tx", "reset_phases"):
             if not set(wanted) <= set(summary.get(key, [])):
                 report.fail(f"{key} {summary.get(key)} lacks {wanted}")
+        elif key == "rates_tx_by_segment":
+            for segment, rates in sorted(wanted.items()):
+                seen = summary.get(key, {}).get(segment, [])
+                if not set(rates) <= set(seen):
+                    report.fail(f"segment {segment} sent rates {seen}, the scenario needs {rates}")
         else:
             report.fail(f"unknown expectation {key}")
 

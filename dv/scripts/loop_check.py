@@ -61,30 +61,108 @@ def read_follow(run_dir):
     return accepts, decisions
 
 
-def check_follow(run, line_frames, info_out, transactions, report, summary):
+def cut_header(run, segment, line_frames):
+    """Our header that a reset cut off behind its eighth beat, which the far end still reads."""
+    from check_top import ALIGN_WORD, ALIGN_MASK
+    from nyk import header
+    if segment + 1 not in run["segments"]:
+        return None
+    after = line_frames[-1]["end"] if line_frames else -1
+    rows = [r for r in run["mcode"].get(segment, []) if int(r[1]) > after]
+    if len(rows) < HEADER_BEATS:
+        return None
+    beats = [int(r[2], 16) for r in rows[:HEADER_BEATS]]
+    align = sum(word << (16 * k) for k, word in enumerate(beats[:4]))
+    first = beats[4] | beats[5] << 16
+    second = beats[6] | beats[7] << 16
+    if align not in (ALIGN_WORD, ALIGN_WORD ^ ALIGN_MASK) or first != second:
+        return None
+    control = header.parse_control_word(first)
+    if control is None:
+        return None
+    return {"start": int(rows[0][1]), "request": control["request"]}
+
+
+def check_follow(run, segment, line_frames, info_out, transactions, report, summary):
+    """Delivery of the far end's frames in one segment. The rest waits for the last segment."""
+    from check_top import segment_span
     case = run["case"]
     if not case.get("peer", {}).get("follow"):
         return
+    headers = run.setdefault("follow_headers", {})
+    base, last_global = segment_span(run, segment)
+    headers[segment] = [(base + f["start"], f["request"]) for f in line_frames]
+    cut = cut_header(run, segment, line_frames)
+    if cut is not None:
+        headers[segment].append((base + cut["start"], cut["request"]))
+
+    # EVERY PEER DATA FRAME AFTER LOCK DELIVERED ON TIME AT ITS RATE
+    locked = [e["cycle"] for e in transactions.events if e["kind"] == "locked"]
+    lost_lock = any(e["kind"] == "lock_lost" for e in transactions.events)
+    if not locked:
+        report.fail(f"follow mode: seg {segment}: the receiver never locked")
+    else:
+        if lost_lock:
+            report.fail(f"follow mode: seg {segment}: the receiver lost lock")
+        end = last_global - base
+        by_last = {f["last"]: f for f in info_out}
+        due = lost = 0
+        changes_followed = set(summary.get("peer_rates_delivered", []))
+        peer_frames = sorted(run["peer"], key=lambda p: p["index"])
+        # A frame is only closed by the header after it, so a frame is due
+        # only when the next one has been sent in full within the segment.
+        for frame, following in zip(peer_frames, peer_frames[1:]):
+            stamp = frame["end"] - base
+            if frame["fill"] or frame["start"] - base <= locked[0]:
+                continue
+            release = stamp + latency(frame["rate"])
+            if release >= end or following["end"] > last_global:
+                continue
+            due += 1
+            got = by_last.get(release)
+            if got is None or got["user"] & 15 != frame["rate"]:
+                lost += 1
+                if lost <= 5:
+                    report.fail(f"follow mode: seg {segment}: peer frame {frame['index']} (rate "
+                                f"{frame['rate']}, last beat {stamp}) not delivered at {release}")
+            else:
+                changes_followed.add(frame["rate"])
+        summary["peer_frames_due"] = summary.get("peer_frames_due", 0) + due
+        summary["peer_frames_lost"] = summary.get("peer_frames_lost", 0) + lost
+        summary["peer_rates_delivered"] = sorted(changes_followed)
+
+    if segment == max(run["segments"]):
+        check_follow_run(run, report, summary)
+
+
+def check_follow_run(run, report, summary):
+    """The far end's accepted requests, targets and rate policy over the whole run.
+
+    The far end is not reset with the block, so its receiver runs on across
+    our resets, and every cycle here is global.
+    """
+    case = run["case"]
     traces = read_follow(run["dir"])
     if traces is None:
         report.fail("follow mode: no follow.trc written")
         return
-    if len(run["segments"]) != 1:
-        report.fail("follow mode is only modelled for a run without a later reset")
-        return
     accepts, decisions = traces
+    bases = run["segments"]
+    headers = [h for s in sorted(run.get("follow_headers", {})) for h in run["follow_headers"][s]]
 
     # REQUESTS THE PEER TAKES
-    model = model_accepts(line_frames)
-    last_header = line_frames[-1]["start"] + HEADER_BEATS - 1 if line_frames else -1
-    seen = [(cycle, value) for _, cycle, value in accepts if cycle <= last_header]
+    model = model_accepts([{"start": start, "request": request} for start, request in headers])
+    last_header = headers[-1][0] + HEADER_BEATS - 1 if headers else -1
+    seen = [(bases[s] + cycle, value) for s, cycle, value in accepts
+            if bases[s] + cycle <= last_header]
     if seen != model:
         report.fail(f"follow mode: peer took requests {seen[:8]}, model {model[:8]}")
     summary["peer_accepts"] = len(model)
 
     # TARGET AT EACH DECISION
     wrong = 0
-    for _, index, cycle, target in decisions:
+    for s, index, cycle, target in decisions:
+        cycle += bases[s]
         want = REQUEST_RESET
         for accepted_cycle, value in model:
             if accepted_cycle < cycle:
@@ -110,41 +188,6 @@ def check_follow(run, line_frames, info_out, transactions, report, summary):
     summary["peer_rate_changes"] = sum(1 for a, b in zip(peer_frames, peer_frames[1:])
                                        if a["rate"] != b["rate"])
     summary["peer_rates"] = sorted({p["rate"] for p in peer_frames})
-
-    # EVERY PEER DATA FRAME AFTER LOCK DELIVERED ON TIME AT ITS RATE
-    locked = [e["cycle"] for e in transactions.events if e["kind"] == "locked"]
-    lost_lock = any(e["kind"] == "lock_lost" for e in transactions.events)
-    if not locked:
-        report.fail("follow mode: the receiver never locked")
-        return
-    if lost_lock:
-        report.fail("follow mode: the receiver lost lock")
-    base = run["segments"][0]
-    end = run["end"] - base
-    by_last = {f["last"]: f for f in info_out}
-    due = lost = 0
-    changes_followed = set()
-    # The last peer frame is left out, because an unconfirmed frame is only
-    # closed by the header after it, which never comes.
-    for frame in peer_frames[:-1]:
-        stamp = frame["end"] - base
-        if frame["fill"] or frame["start"] - base <= locked[0]:
-            continue
-        release = stamp + latency(frame["rate"])
-        if release >= end:
-            continue
-        due += 1
-        got = by_last.get(release)
-        if got is None or got["user"] & 15 != frame["rate"]:
-            lost += 1
-            if lost <= 5:
-                report.fail(f"follow mode: peer frame {frame['index']} (rate {frame['rate']}, "
-                            f"last beat {stamp}) not delivered at {release}")
-        else:
-            changes_followed.add(frame["rate"])
-    summary["peer_frames_due"] = due
-    summary["peer_frames_lost"] = lost
-    summary["peer_rates_delivered"] = sorted(changes_followed)
 
 
 # FILL SEQUENCE

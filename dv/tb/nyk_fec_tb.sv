@@ -123,6 +123,7 @@ module nyk_fec_tb #(
   int              peer_last_cycle = 0;
   bit              peer_done = 1'b0;
   bit              fw_busy = 1'b0;
+  int              info_out_beats = 0;
   int              snr_frame[$];
   real             snr_value[$];
 
@@ -166,6 +167,23 @@ module nyk_fec_tb #(
     int lanes[16];
     foreach (lanes[i]) lanes[i] = channel.rng.below(32) - 16;
     drive_llr(1'b1, lanes);
+  endtask
+
+  // A gap beat is noise or idle. The choice is made after the edge, because
+  // a reset raised in the same time step sets llr_force for the very next beat.
+  task automatic drive_gap(bit noise);
+    int lanes[16];
+    @(posedge clk);
+    if (global_cycle + 1 != llr_next) fail("peer driver lost its cycle count");
+    if (noise || llr_force) begin
+      foreach (lanes[i]) lanes[i] = channel.rng.below(32) - 16;
+      s_llr_valid <= 1'b1;
+      s_llr_data  <= pack_lanes(lanes);
+    end else begin
+      s_llr_valid <= 1'b0;
+      s_llr_data  <= '0;
+    end
+    llr_next++;
   endtask
 
   int peer_previous_rate = 8;
@@ -226,10 +244,7 @@ module nyk_fec_tb #(
       if (start < llr_next) start = llr_next;
 
       // GAP BEFORE THE FRAME
-      while (llr_next < start) begin
-        if (noise_gap != 0 || llr_force) drive_noise();
-        else drive_llr(1'b0, lanes);
-      end
+      while (llr_next < start) drive_gap(noise_gap != 0);
 
       // A slipped frame starts one beat late behind a noise beat.
       if (frame.mode == "slip") begin
@@ -606,31 +621,226 @@ module nyk_fec_tb #(
     fw_busy = 1'b0;
   endtask
 
+  task automatic raise_reset();
+    rst <= 1'b1;
+    segment <= segment + 1;
+    info_force = 1'b1;
+    llr_force = 1'b1;
+  endtask
+
+  // ACCESSES CUT BY A RESET
+  // Each phase drives one access up to a fixed point and raises rst in the
+  // cycle named by the phase. The master is not reset with the block, so a
+  // valid that is still high stays high until the first-cycle access takes
+  // the bus over in the last reset cycle.
+  function automatic bit handshake(string channel);
+    case (channel)
+      "write address": return s_axil_awvalid && s_axil_awready;
+      "write data": return s_axil_wvalid && s_axil_wready;
+      "read address": return s_axil_arvalid && s_axil_arready;
+      "bvalid": return s_axil_bvalid;
+      "rvalid": return s_axil_rvalid;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic wait_handshake(string channel);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!handshake(channel) && waited < 64);
+    if (!handshake(channel)) fail($sformatf("cut access: no %s handshake before the reset", channel));
+  endtask
+
+  task automatic wait_response(string channel);
+    int waited;
+    waited = 0;
+    while (!handshake(channel) && waited < 64) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!handshake(channel)) fail($sformatf("cut access: no %s before the reset", channel));
+  endtask
+
+  task automatic start_write(bit [11:0] address, bit [31:0] data, bit address_phase,
+                             bit data_phase, bit response_ready);
+    s_axil_awaddr  <= address;
+    s_axil_awvalid <= address_phase;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_wvalid  <= data_phase;
+    s_axil_bready  <= response_ready;
+  endtask
+
+  task automatic start_read(bit [11:0] address, bit response_ready);
+    s_axil_araddr  <= address;
+    s_axil_arvalid <= 1'b1;
+    s_axil_rready  <= response_ready;
+  endtask
+
+  // Both handshakes of a write, in whichever order they come.
+  task automatic wait_write_accepted();
+    bit address_done;
+    bit data_done;
+    int waited;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    waited = 0;
+    while (!(address_done && data_done) && waited < 64) begin
+      @(posedge clk);
+      waited++;
+      if (s_axil_awvalid && s_axil_awready) begin
+        s_axil_awvalid <= 1'b0;
+        address_done = 1'b1;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        s_axil_wvalid <= 1'b0;
+        data_done = 1'b1;
+      end
+    end
+    if (!(address_done && data_done)) fail("cut access: write not accepted before the reset");
+  endtask
+
+  task automatic cut_access(string phase, bit [11:0] address, bit [31:0] data);
+    case (phase)
+      "ar_accepted": begin
+        start_read(address, 1'b1);
+        wait_handshake("read address");
+        s_axil_arvalid <= 1'b0;
+        raise_reset();
+      end
+      "ar_response": begin
+        start_read(address, 1'b1);
+        wait_handshake("read address");
+        s_axil_arvalid <= 1'b0;
+        @(posedge clk);
+        raise_reset();
+      end
+      "r_held": begin
+        start_read(address, 1'b0);
+        wait_handshake("read address");
+        s_axil_arvalid <= 1'b0;
+        wait_response("rvalid");
+        repeat (3) @(posedge clk);
+        raise_reset();
+      end
+      "aw_only": begin
+        start_write(address, data, 1'b1, 1'b0, 1'b1);
+        wait_handshake("write address");
+        s_axil_awvalid <= 1'b0;
+        repeat (3) @(posedge clk);
+        raise_reset();
+      end
+      "w_only": begin
+        start_write(address, data, 1'b0, 1'b1, 1'b1);
+        wait_handshake("write data");
+        s_axil_wvalid <= 1'b0;
+        repeat (3) @(posedge clk);
+        raise_reset();
+      end
+      "w_accepted": begin
+        start_write(address, data, 1'b1, 1'b1, 1'b1);
+        wait_write_accepted();
+        raise_reset();
+      end
+      "b_response": begin
+        start_write(address, data, 1'b1, 1'b1, 1'b1);
+        wait_write_accepted();
+        @(posedge clk);
+        raise_reset();
+      end
+      "b_held": begin
+        start_write(address, data, 1'b1, 1'b1, 1'b0);
+        wait_write_accepted();
+        wait_response("bvalid");
+        repeat (3) @(posedge clk);
+        raise_reset();
+      end
+      "both_held": begin
+        start_write(address, data, 1'b1, 1'b1, 1'b0);
+        start_read(address, 1'b0);
+        fork
+          wait_write_accepted();
+          begin
+            wait_handshake("read address");
+            s_axil_arvalid <= 1'b0;
+          end
+        join
+        wait_response("bvalid");
+        wait_response("rvalid");
+        repeat (2) @(posedge clk);
+        raise_reset();
+      end
+      "aw_in_reset": begin
+        start_write(address, data, 1'b1, 1'b1, 1'b1);
+        raise_reset();
+      end
+      "ar_in_reset": begin
+        start_read(address, 1'b1);
+        raise_reset();
+      end
+      "info_last", "info_before_last": begin
+        // The sampled beat is the one of the cycle just ended, so rst rises
+        // in the cycle after it.
+        int beat;
+        beat = info_beats(LIFT) - ((phase == "info_last") ? 2 : 3);
+        do @(posedge clk); while (!(m_info_tvalid && info_out_beats == beat));
+        raise_reset();
+      end
+      default: begin
+        fail($sformatf("unknown reset phase %s", phase));
+        raise_reset();
+      end
+    endcase
+  endtask
+
   task automatic reset_control();
     string resets[$];
+    string phase;
     int at;
     int length;
+    int address;
+    int data;
     repeat (10) @(posedge clk);
     rst <= 1'b0;
     started <= 1'b1;
     $fdisplay(fd_segment, "0 0");
     scenario.select("rst", resets);
     foreach (resets[k]) begin
-      void'($sscanf(resets[k], "rst %d %d", at, length));
+      phase = "";
+      address = 0;
+      data = 0;
+      void'($sscanf(resets[k], "rst %d %d %s %h %h", at, length, phase, address, data));
+      if (field_count(resets[k]) < 3) phase = "";
       while (global_cycle < at) @(posedge clk);
       while (fw_busy) @(posedge clk);
       // Claim the bus in this time step so that no firmware access starts with the reset.
       fw_busy = 1'b1;
-      rst <= 1'b1;
-      segment <= segment + 1;
-      info_force = 1'b1;
-      llr_force = 1'b1;
+      if (phase == "") raise_reset();
+      else cut_access(phase, 12'(address), data);
       repeat (length - 1) @(posedge clk);
       // A one-cycle reset gets here before the segment number has moved.
       $fdisplay(fd_segment, "%0d %0d", (length > 1) ? segment : segment + 1, global_cycle + 2);
+      $fdisplay(fd_segment, "length %0d %0d %s", (length > 1) ? segment : segment + 1, length,
+                (phase == "") ? "plain" : phase);
       first_cycle_access();
     end
   endtask
+
+  // FIRST RESET CYCLE
+  // Registered valids may still show their last value here, which is logged
+  // so that the checks can tell which phase a reset really hit.
+  logic rst_before = 1'b0;
+  always @(posedge clk) begin
+    if (started && rst && !rst_before) begin
+      $fdisplay(fd_segment, "edge %0d %0d %0d %0d %0d %0d", segment, m_info_tvalid,
+                m_info_tlast, s_axil_bvalid && s_axil_bready, s_axil_rvalid && s_axil_rready,
+                m_code_valid);
+    end
+    rst_before <= rst;
+  end
 
   // TRACES
   always @(posedge clk) begin
@@ -715,6 +925,33 @@ module nyk_fec_tb #(
     end
   end
 
+  // RESPONSES ONLY FOR ACCESSES SINCE RESET
+  // A response needs an access whose handshakes all came after the last
+  // reset. One that was cut by the reset must never be answered.
+  int writes_addressed = 0;
+  int writes_filled = 0;
+  int writes_answered = 0;
+  int reads_addressed = 0;
+  int reads_answered = 0;
+  always @(posedge clk) begin
+    if (rst) begin
+      writes_addressed <= 0;
+      writes_filled <= 0;
+      writes_answered <= 0;
+      reads_addressed <= 0;
+      reads_answered <= 0;
+    end else if (started) begin
+      if (s_axil_bvalid && writes_answered >= writes_addressed) fail("bvalid without a write address since reset");
+      if (s_axil_bvalid && writes_answered >= writes_filled) fail("bvalid without write data since reset");
+      if (s_axil_rvalid && reads_answered >= reads_addressed) fail("rvalid without a read since reset");
+      if (s_axil_awvalid && s_axil_awready) writes_addressed <= writes_addressed + 1;
+      if (s_axil_wvalid && s_axil_wready) writes_filled <= writes_filled + 1;
+      if (s_axil_bvalid && s_axil_bready) writes_answered <= writes_answered + 1;
+      if (s_axil_arvalid && s_axil_arready) reads_addressed <= reads_addressed + 1;
+      if (s_axil_rvalid && s_axil_rready) reads_answered <= reads_answered + 1;
+    end
+  end
+
   // PROTOCOL ASSERTIONS
   property p_ready_low_in_reset;
     @(posedge clk) rst |-> !s_info_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready;
@@ -731,6 +968,15 @@ module nyk_fec_tb #(
   a_valid_low_in_reset :
   assert property (p_valid_low_in_reset)
   else fail("a valid output or irq is high while rst is high");
+
+  // The last reset edge clears every registered valid, so none is high in the first cycle after it.
+  property p_valid_low_after_reset;
+    @(posedge clk) started && !rst && $past(rst) |->
+        !m_code_valid && !m_info_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq;
+  endproperty
+  a_valid_low_after_reset :
+  assert property (p_valid_low_after_reset)
+  else fail("a valid output or irq is high in the first cycle after reset");
 
   property p_no_unknown;
     @(posedge clk) started && !rst |->
@@ -814,7 +1060,6 @@ module nyk_fec_tb #(
   else fail("irq high in the first cycle after reset");
 
   // M_INFO FRAME LENGTH
-  int info_out_beats = 0;
   always @(posedge clk) begin
     if (rst) info_out_beats <= 0;
     else if (m_info_tvalid) begin
