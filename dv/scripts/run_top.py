@@ -181,6 +181,9 @@ def scenario_lines(case):
             value = header.resolve(value)
         lines.append(f"fw.{key} {value}")
     for item in case.get("rst", []):
+        item = list(item)
+        if header is not None:
+            item[3:] = [f"{header.resolve(f):x}" for f in item[3:]]
         lines.append("rst " + " ".join(str(f) for f in item))
     return lines
 
