@@ -250,10 +250,15 @@ def main():
                         help="leave the bound unit checkers out (debug only)")
     parser.add_argument("--simulator", choices=("verilator", "second"), default="verilator",
                         help="second: the team's four-state simulator, through tools/")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build"),
+                        help="folder for the simulator builds and run folders (default build)")
     parser.add_argument("--start", default="x",
                         help="start state of the design in the second simulator: x, random "
                              "or random:SEED")
     args = parser.parse_args()
+    global BUILD, SECOND_BUILD
+    BUILD = os.path.join(os.path.abspath(args.build_dir), "top")
+    SECOND_BUILD = os.path.join(os.path.abspath(args.build_dir), "top_second")
     if args.start != "x" and args.start != "random" and not args.start.startswith("random:"):
         parser.error(f"unknown start state {args.start}")
 
