@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import check_firmware  # noqa: E402
 import code_table  # noqa: E402
 import est_check  # noqa: E402
+import input_check  # noqa: E402
 import loop_check  # noqa: E402
 import tx_policy  # noqa: E402
 
@@ -790,7 +791,7 @@ def check_counters(run, segment, events, report, summary):
     since_clear = None
     checked = 0
     for row in run["csr"].get(segment, []):
-        kind, start, end, address = row[3], int(row[1]), int(row[2]), int(row[4], 16)
+        kind, start, end, address = row[3], int(row[1]), int(row[2]), int(row[4], 16) & ~3
         if kind == "W" and address == 0x050 and int(row[7]) == 0:
             data = int(row[5], 16) if int(row[6], 16) & 1 else 0
             if data & 1:
@@ -841,7 +842,7 @@ def check_status(run, segment, transactions, line_frames, report, summary):
                (frame["rate"], frame["next"], int(frame["next"] != frame["rate"])))
     checked = 0
     for row in run["csr"].get(segment, []):
-        if row[3] != "R" or int(row[4], 16) != 0x010:
+        if row[3] != "R" or int(row[4], 16) & ~3 != 0x010:
             continue
         start, end, value = int(row[1]) - STATUS_SLACK, int(row[2]), int(row[5], 16)
         fields = {"LOCKED": value & 1, "TX_PENDING": value >> 1 & 1, "RX_RATE": value >> 4 & 15,
@@ -871,10 +872,10 @@ def check_irq(run, segment, transactions, events, report, summary):
     enable_start = enable_end = None
     mask = 0
     for row in run["csr"].get(segment, []):
-        if row[3] == "W" and int(row[4], 16) == 0x048:
+        if row[3] == "W" and int(row[4], 16) & ~3 == 0x048:
             report.note(f"seg {segment}: IRQ_STATUS cleared, irq level not checked")
             return
-        if row[3] == "W" and int(row[4], 16) == 0x04C and int(row[7]) == 0:
+        if row[3] == "W" and int(row[4], 16) & ~3 == 0x04C and int(row[7]) == 0:
             if enable_start is not None:
                 report.note(f"seg {segment}: IRQ_ENABLE written twice, irq level not checked")
                 return
@@ -939,6 +940,8 @@ def main():
         line_frames = check_transmit(run, segment, report, summary, shifts,
                                      transactions.events) or []
         check_sent_data(run, segment, predicted, line_frames, report, summary)
+        if run["case"].get("info_input"):
+            input_check.check_info_input(run, segment, line_frames, report, summary)
         events = counter_events(run, segment, transactions, predicted, line_frames, info_out)
         if "firmware" in run["case"]:
             check_firmware.add_cut_frame(run, segment, line_frames, events)

@@ -95,7 +95,7 @@ def register_history(csr_rows, effects):
     for row, effect in zip(writes, effects):
         if int(row[7]) != 0:
             continue
-        address, data, strobe = int(row[4], 16), int(row[5], 16), int(row[6], 16)
+        address, data, strobe = int(row[4], 16) & ~3, int(row[5], 16), int(row[6], 16)
         mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
         if address == 0x00C:
             value = (lane_class[-1][1] & ~mask | data & mask) & 0xFFFF
@@ -177,7 +177,7 @@ def observations(csr_rows, line_frames):
     for row in csr_rows:
         if row[3] != "R" or int(row[7]) != 0:
             continue
-        address = int(row[4], 16)
+        address = int(row[4], 16) & ~3
         if address in (0x010, 0x014):
             reads.append((address, int(row[1]), int(row[2]), int(row[5], 16)))
     requests = [(f["start"], f["request"]) for f in line_frames]

@@ -118,6 +118,7 @@ module nyk_fec_tb #(
   int              fd_peer_info;
   int              fd_segment;
   int              fd_irq;
+  int              fd_ready;
   int              fd_follow;
   int              fd_axi;
   int              peer_last_cycle = 0;
@@ -664,6 +665,17 @@ module nyk_fec_tb #(
     end
   end
 
+  // S_INFO_TREADY LEVEL CHANGES
+  logic ready_seen = 1'b0;
+  always @(posedge clk) begin
+    if (started && !rst) begin
+      if (seg_cycle == 0 || s_info_tready != ready_seen) begin
+        $fdisplay(fd_ready, "%0d %0d %0d", segment, seg_cycle, s_info_tready);
+      end
+      ready_seen <= s_info_tready;
+    end
+  end
+
   // FIRST CYCLE AFTER A RESET
   always @(posedge clk) begin
     if (started && !rst && seg_cycle == 0 && segment > 0) begin
@@ -989,9 +1001,13 @@ module nyk_fec_tb #(
     fd_peer_info = $fopen({out_dir, "/peer_info.trc"}, "w");
     fd_segment = $fopen({out_dir, "/segments.trc"}, "w");
     fd_irq = $fopen({out_dir, "/irq.trc"}, "w");
+    fd_ready = $fopen({out_dir, "/ready.trc"}, "w");
     fd_follow = $fopen({out_dir, "/follow.trc"}, "w");
     fd_axi = $fopen({out_dir, "/axi.trc"}, "w");
     axi_strict = scenario.get_int("fw.strict_axi", 0) != 0;
+    // The prot inputs are ignored by the block, so a case can drive any value.
+    s_axil_awprot = 3'(scenario.get_int("fw.prot", 0));
+    s_axil_arprot = 3'(scenario.get_int("fw.prot", 0) >> 3);
     first_read_address = scenario.get_int("fw.first_read", 0);
 
     self_check_encoder();
@@ -1026,6 +1042,7 @@ module nyk_fec_tb #(
     $fclose(fd_peer_info);
     $fclose(fd_segment);
     $fclose(fd_irq);
+    $fclose(fd_ready);
     $fclose(fd_follow);
     $fclose(fd_axi);
     $display("TB_RESULT errors=%0d cycles=%0d", errors, global_cycle);
