@@ -604,6 +604,8 @@ def sticky_windows(run, segment, transactions, predicted, info_out, events):
     for event in transactions.events:
         if event["kind"] == "lock_lost":
             bits[0].append((event["cycle"] - 16, event["cycle"] + WIDE, True))
+        if event["kind"] == "frame_dropped":
+            bits[1].append((event["cycle"] - 16, event["cycle"] + WIDE, True))
         if event["kind"] == "rx_rate_change":
             early = event["cycle"] - (8 + 36 * run["lift"] // 16) - 16
             bits[5].append((early, event["cycle"] + WIDE, True))

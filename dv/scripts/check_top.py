@@ -298,7 +298,8 @@ def check_receive(run, segment, report, summary):
         if peer["mode"] in ("zero", "sat", "satneg") and not want["uncorrectable"]:
             report.fail(f"seg {segment}: model passes the {peer['mode']} frame with stamp "
                         f"{want['stamp']} as correctable")
-        if peer["fill"]:
+        # A zero or saturated frame replaces the header too, so it is no fill frame on the line
+        if peer["fill"] and peer["mode"] not in ("zero", "sat", "satneg"):
             report.fail(f"seg {segment}: peer fill frame {peer['index']} predicted as delivered")
         matched += 1
     for seen in got:
@@ -319,6 +320,8 @@ def check_receive(run, segment, report, summary):
     summary["peer_matched"] = summary.get("peer_matched", 0) + matched
     summary["locks_lost"] = summary.get("locks_lost", 0) + sum(
         1 for e in transactions.events if e["kind"] == "lock_lost")
+    summary["dropped"] = summary.get("dropped", 0) + sum(
+        1 for e in transactions.events if e["kind"] == "frame_dropped")
     return predicted, got, transactions
 
 
@@ -753,7 +756,7 @@ def counter_events(run, segment, transactions, predicted, line_frames, info_out)
                 events["fill_frames_in"].append((item["cycle"], 1))
     for item in transactions.events:
         name = {"cw_failed": "control_words_failed", "header_missed": "headers_missed",
-                "lock_lost": "locks_lost"}.get(item["kind"])
+                "lock_lost": "locks_lost", "frame_dropped": "frames_dropped"}.get(item["kind"])
         if name:
             events[name].append((item["cycle"], 1))
     for frame in predicted:
@@ -932,6 +935,11 @@ def main():
         return 1
 
     run = load_run(args.run_dir)
+    undecided = []
+    if run["case"].get("drops"):
+        import drop_model
+        from nyk import receiver
+        drop_model.install(receiver, undecided)
     shifts = code_table.read_shifts(os.path.join(ROOT, "model", "code_table.txt"))
     expect = dict(run["case"].get("expect", {}))
     expect.setdefault("min_delivered", 1)
@@ -958,6 +966,10 @@ def main():
         if "firmware" in run["case"]:
             check_firmware.check_segment(run, segment, transactions, predicted, line_frames,
                                          info_out, events, report, summary)
+
+    for start in sorted(set(undecided)):
+        report.fail(f"a buffer is freed within reach of the frame start at {start}, so the "
+                    "scenario cannot say whether that frame is dropped")
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)
