@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import check_firmware  # noqa: E402
 import code_table  # noqa: E402
 import est_check  # noqa: E402
+import input_check  # noqa: E402
 import loop_check  # noqa: E402
 import tx_policy  # noqa: E402
 
@@ -304,7 +305,8 @@ def check_receive(run, segment, report, summary):
         if peer["mode"] in ("zero", "sat", "satneg") and not want["uncorrectable"]:
             report.fail(f"seg {segment}: model passes the {peer['mode']} frame with stamp "
                         f"{want['stamp']} as correctable")
-        if peer["fill"]:
+        # A zero or saturated frame replaces the header too, so it is no fill frame on the line
+        if peer["fill"] and peer["mode"] not in ("zero", "sat", "satneg"):
             report.fail(f"seg {segment}: peer fill frame {peer['index']} predicted as delivered")
         matched += 1
     for seen in got:
@@ -325,6 +327,8 @@ def check_receive(run, segment, report, summary):
     summary["peer_matched"] = summary.get("peer_matched", 0) + matched
     summary["locks_lost"] = summary.get("locks_lost", 0) + sum(
         1 for e in transactions.events if e["kind"] == "lock_lost")
+    summary["dropped"] = summary.get("dropped", 0) + sum(
+        1 for e in transactions.events if e["kind"] == "frame_dropped")
     return predicted, got, transactions
 
 
@@ -780,7 +784,7 @@ def counter_events(run, segment, transactions, predicted, line_frames, info_out)
                 events["fill_frames_in"].append((item["cycle"], 1))
     for item in transactions.events:
         name = {"cw_failed": "control_words_failed", "header_missed": "headers_missed",
-                "lock_lost": "locks_lost"}.get(item["kind"])
+                "lock_lost": "locks_lost", "frame_dropped": "frames_dropped"}.get(item["kind"])
         if name:
             events[name].append((item["cycle"], 1))
     for frame in predicted:
@@ -818,7 +822,7 @@ def check_counters(run, segment, events, report, summary):
     since_clear = None
     checked = 0
     for row in run["csr"].get(segment, []):
-        kind, start, end, address = row[3], int(row[1]), int(row[2]), int(row[4], 16)
+        kind, start, end, address = row[3], int(row[1]), int(row[2]), int(row[4], 16) & ~3
         if kind == "W" and address == 0x050 and int(row[7]) == 0:
             data = int(row[5], 16) if int(row[6], 16) & 1 else 0
             if data & 1:
@@ -871,7 +875,7 @@ def check_status(run, segment, transactions, line_frames, report, summary):
                (frame["rate"], frame["next"], int(frame["next"] != frame["rate"])))
     checked = 0
     for row in run["csr"].get(segment, []):
-        if row[3] != "R" or int(row[4], 16) != 0x010:
+        if row[3] != "R" or int(row[4], 16) & ~3 != 0x010:
             continue
         start, end, value = int(row[1]) - STATUS_SLACK, int(row[2]), int(row[5], 16)
         fields = {"LOCKED": value & 1, "TX_PENDING": value >> 1 & 1, "RX_RATE": value >> 4 & 15,
@@ -901,10 +905,10 @@ def check_irq(run, segment, transactions, events, report, summary):
     enable_start = enable_end = None
     mask = 0
     for row in run["csr"].get(segment, []):
-        if row[3] == "W" and int(row[4], 16) == 0x048:
+        if row[3] == "W" and int(row[4], 16) & ~3 == 0x048:
             report.note(f"seg {segment}: IRQ_STATUS cleared, irq level not checked")
             return
-        if row[3] == "W" and int(row[4], 16) == 0x04C and int(row[7]) == 0:
+        if row[3] == "W" and int(row[4], 16) & ~3 == 0x04C and int(row[7]) == 0:
             if enable_start is not None:
                 report.note(f"seg {segment}: IRQ_ENABLE written twice, irq level not checked")
                 return
@@ -961,6 +965,11 @@ def main():
         return 1
 
     run = load_run(args.run_dir)
+    undecided = []
+    if run["case"].get("drops"):
+        import drop_model
+        from nyk import receiver
+        drop_model.install(receiver, undecided)
     shifts = code_table.read_shifts(os.path.join(ROOT, "model", "code_table.txt"))
     expect = dict(run["case"].get("expect", {}))
     expect.setdefault("min_delivered", 1)
@@ -969,6 +978,8 @@ def main():
         line_frames = check_transmit(run, segment, report, summary, shifts,
                                      transactions.events) or []
         check_sent_data(run, segment, predicted, line_frames, report, summary)
+        if run["case"].get("info_input"):
+            input_check.check_info_input(run, segment, line_frames, report, summary)
         events = counter_events(run, segment, transactions, predicted, line_frames, info_out)
         if "firmware" in run["case"]:
             check_firmware.add_cut_frame(run, segment, line_frames, events)
@@ -986,6 +997,10 @@ def main():
         if "firmware" in run["case"]:
             check_firmware.check_segment(run, segment, transactions, predicted, line_frames,
                                          info_out, events, report, summary)
+
+    for start in sorted(set(undecided)):
+        report.fail(f"a buffer is freed within reach of the frame start at {start}, so the "
+                    "scenario cannot say whether that frame is dropped")
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)
