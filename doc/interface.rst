@@ -497,7 +497,10 @@ The peer's request is the REQUEST field of accepted control words, in any
 lock state. A new value is taken as the peer's request once it appears in
 three consecutive accepted control words. Failed words are skipped without
 breaking the run, and loss of lock does not restart it. After reset the peer's
-request is 8.
+request is 8. A new request is in force at our transmitter's frame decision
+and in STATUS.PEER_REQUEST at most 16 cycles after its third word is
+accepted, which is the last LLR of that word's header, or the beat that
+decides the length of its frame when the word is accepted only then.
 
 After an unconfirmed frame the rate state advances by the rules above, from
 the last accepted word, and is not set to the rate that the length decision
@@ -516,6 +519,16 @@ Fill frames are decoded but not delivered, and leave no beat.
 Frames leave in the order of their stamps, each exactly once. A frame that
 finds no free buffer at its start is dropped and counted, and the FRAME_DROPPED
 sticky event is set. Within the input rules above this cannot happen.
+
+Release times of kept frames are at least 200 cycles apart. A frame, data or
+fill, whose release time would come less than 200 cycles after that of the
+last frame kept before it (or earlier), while that frame is still held, is
+dropped when its length is decided. Its buffer is freed, it is never delivered,
+and it is counted in FRAMES_DROPPED and FRAME_DROPPED, not in FRAMES_RECEIVED
+or FILL_FRAMES_IN. Note that at
+Z = 256 every frame is at least N(0) = 456 beats long and the line is valid in
+every cycle, so this cannot happen. Below full size a receiver that has lost
+the rate can close two frames N(0) beats apart within one burst.
 
 Decoding
 ~~~~~~~~
@@ -771,8 +784,9 @@ The block has one clock domain, so a reset always covers the whole block.
 While ``rst`` is high ``s_info_tready``, ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low and ``s_llr`` is ignored.
 ``m_code_valid``, ``m_info_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and
-``irq`` are registered and are low from the first rising edge of ``clk`` at
-which ``rst`` is high until reset ends. Reset clears every frame in flight, unlocks the receiver and
+``irq`` are low in every cycle in which ``rst`` is high. Each is a register
+gated by ``rst``, and the register itself is cleared at the first rising edge
+of ``clk`` at which ``rst`` is high. Reset clears every frame in flight, unlocks the receiver and
 sets every register to its reset value. The first cycle after ``rst`` falls
 may carry a transfer on every port.
 

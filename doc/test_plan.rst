@@ -43,9 +43,9 @@ its own.
 
 Checks in the simulation:
 
-* Ready outputs are low in every cycle with ``rst`` high. Valid outputs and
-  ``irq`` are low from the second reset cycle on (a registered output may
-  still show its old value in the first).
+* Ready outputs, valid outputs and ``irq`` are low in every cycle with
+  ``rst`` high, and the valids and ``irq`` are low in the first cycle after
+  reset.
 * No unknown value on the outputs after reset. Verilator is two-state, so
   this check only bites in a four-state simulator. The random initial state
   stands in for it in Verilator.

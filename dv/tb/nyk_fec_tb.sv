@@ -1056,9 +1056,8 @@ module nyk_fec_tb #(
   assert property (p_ready_low_in_reset)
   else fail("a ready output is high while rst is high");
 
-  // A registered valid may still be high in the first cycle of a reset.
   property p_valid_low_in_reset;
-    @(posedge clk) rst && $past(rst) |->
+    @(posedge clk) rst |->
         !m_code_valid && !m_info_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq;
   endproperty
   a_valid_low_in_reset :
