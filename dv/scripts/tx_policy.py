@@ -10,11 +10,9 @@ DECISION_LEAD = 4
 # STATUS in its handshake cycle or the next.
 STATUS_EARLY = 1
 STATUS_LATE = 1
-# The specification gives no delay from the last LLR of the header that
-# completes a request to the cycle in which the transmitter can use it. When no
-# STATUS read bounds a change, it is taken to be in force before the far end's
-# next header can end, which is at least F(0) cycles later.
-REQUEST_SETTLE = 456
+# A new peer request is in force at most this long after the beat that
+# completes it. STATUS reads may bound it more tightly.
+REQUEST_SETTLE = 16
 # A change whose bounds lie at most this far apart counts as pinned.
 PIN_WIDTH = 8
 
@@ -51,14 +49,16 @@ def handshakes(run_dir, segment):
     path = os.path.join(run_dir, "axi.trc")
     if not os.path.exists(path):
         return None
-    cycles = {"AW": [], "W": [], "AR": []}
+    cycles = {"AW": [], "W": [], "AR": [], "B": [], "R": []}
     with open(path) as handle:
         for line in handle:
             row = line.split()
             if row and int(row[0]) == segment and row[2] in cycles:
                 cycles[row[2]].append(int(row[1]))
+
+    # An access cut by the reset that ends the segment has no response
     effects = [max(aw, w) + 1 for aw, w in zip(cycles["AW"], cycles["W"])]
-    return effects, cycles["AR"]
+    return effects[:len(cycles["B"])], cycles["AR"][:len(cycles["R"])]
 
 
 def config_timeline(csr_rows, effects):
