@@ -54,6 +54,7 @@ module nyk_enc_line #(
   localparam [BEAT_W-1:0] INFO_BEATS = INFO_BEATS_INT[BEAT_W-1:0];
   localparam [BEAT_W-1:0] CORE_BEATS = CORE_BEATS_INT[BEAT_W-1:0];
   localparam [BEAT_W-1:0] PERIOD_LAST_BASE = PERIOD_LAST_INT[BEAT_W-1:0];
+  localparam [BEAT_W-1:0] LINE_LAST_BEAT = 3;  // last line cycle of the previous frame
 
   // FILL SEQUENCE
   localparam FILL_W = `NYK_FILL_W;
@@ -64,6 +65,8 @@ module nyk_enc_line #(
   reg [BEAT_W-1:0] beat_reg;
   reg frame_fill_reg;
   reg frame_slot_reg;
+  reg tail_fill_reg;  // previous frame, still on the line
+  reg tail_slot_reg;
   reg [`NYK_RATE_W-1:0] frame_current_reg;
   reg [`NYK_RATE_W-1:0] frame_next_reg;
   reg [1:0] frame_countdown_reg;
@@ -83,6 +86,7 @@ module nyk_enc_line #(
   wire [BEAT_W-1:0] frame_beats = CORE_BEATS + ({6'd0, frame_current_reg} << COLUMN_BEAT_W);
   wire frame_start = (beat_reg == {BEAT_W{1'b0}});
   wire frame_end = (beat_reg == period_last);
+  wire line_end = (beat_reg == LINE_LAST_BEAT);
   wire take_data = frame_start && send_ready;
 
   always @(posedge clk) begin
@@ -104,6 +108,8 @@ module nyk_enc_line #(
       release_slot        <= 1'b0;
       frame_fill_reg      <= 1'b1;
       frame_slot_reg      <= 1'b0;
+      tail_fill_reg       <= 1'b1;
+      tail_slot_reg       <= 1'b0;
       frame_current_reg   <= `NYK_RATE_RESET;
       frame_next_reg      <= `NYK_RATE_RESET;
       frame_countdown_reg <= 2'd0;
@@ -114,11 +120,15 @@ module nyk_enc_line #(
     end else begin
       take          <= take_data;
       take_slot     <= send_slot;
-      release_valid <= frame_end && !frame_fill_reg;
-      release_slot  <= frame_slot_reg;
+      // The line runs 4 cycles behind the beat counter. The previous frame's
+      // slot is freed in its last line cycle and not at the end of the period.
+      release_valid <= line_end && !tail_fill_reg;
+      release_slot  <= tail_slot_reg;
       ev_frame_sent <= take_data;
       ev_fill_sent  <= frame_start && !send_ready;
       if (frame_start) begin
+        tail_fill_reg     <= frame_fill_reg;
+        tail_slot_reg     <= frame_slot_reg;
         frame_fill_reg    <= !send_ready;
         frame_slot_reg    <= send_slot;
         frame_current_reg <= current_new;
