@@ -110,8 +110,17 @@ module nyk_enc_checker #(
   endgenerate
 
   // BUFFER OWNERSHIP
-  a_one_sending :
-  assert property (@(posedge clk) disable iff ($sampled(rst)) !(slot_state_0 == SLOT_SENDING && slot_state_1 == SLOT_SENDING));
+  // A slot is freed in the last line cycle of its frame, after the next frame
+  // has taken the other slot, so both are SENDING for up to 3 cycles.
+  wire      both_sending = slot_state_0 == SLOT_SENDING && slot_state_1 == SLOT_SENDING;
+  reg [2:0] both_sending_cycles;
+  always @(posedge clk) begin
+    if (rst || !both_sending) both_sending_cycles <= 3'd0;
+    else if (both_sending_cycles != 3'd7) both_sending_cycles <= both_sending_cycles + 3'd1;
+  end
+
+  a_sending_overlap :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) both_sending |-> both_sending_cycles < 3'd3);
 
   a_one_encoding :
   assert property (@(posedge clk) disable iff ($sampled(rst))
