@@ -124,9 +124,9 @@ Results
 -------
 
 These are the figures of the last ``make pnr`` of each unit, which for
-``nyk_sync`` is a later run than for the others. Cells exclude fill and tap
-cells and include buffers, the clock tree and the register files. Area is
-that of these cells, macros included.
+``nyk_sync`` and ``nyk_enc`` is a later run than for the others. Cells
+exclude fill and tap cells and include buffers, the clock tree and the
+register files. Area is that of these cells, macros included.
 
 .. list-table::
    :header-rows: 1
@@ -144,16 +144,16 @@ that of these cells, macros included.
      - Layout time
      - Result
    * - ``nyk_enc``
-     - +783.3
-     - +48.6
-     - +866.2
-     - +9.2
-     - 18,481
-     - 2,385
+     - +728.6
+     - +64.2
+     - +835.5
+     - +8.7
+     - 18,558
+     - 2,389
      - 4,287
-     - 18,566 of 18,566
+     - 18,643 of 18,643
      - 0
-     - 45 s
+     - 64 s
      - pass
    * - ``nyk_sync``
      - +303.5
@@ -236,9 +236,9 @@ Runs
 
 Each unit was laid out twice while the settings were tuned, and once more
 with the same settings on the final RTL, which is the run above for every
-unit but ``nyk_sync``. The first run had the port delays counted from the
-ideal clock edge, hold repaired with no margin and ``nyk_buf`` at 45%
-utilization:
+unit but ``nyk_sync`` and ``nyk_enc``. The first run had the port delays
+counted from the ideal clock edge, hold repaired with no margin and
+``nyk_buf`` at 45% utilization:
 
 .. list-table::
    :header-rows: 1
@@ -330,13 +330,48 @@ the size of each miss, so the hold repair now closes inside its limit after
 global routing. The enable and read multiplexers of the rings add about
 4,300 cells after synthesis, and the area after layout grew by 6%.
 
+``nyk_enc`` was laid out a fourth time, with the settings unchanged, after
+its line stage was changed to free an information slot in the last line
+cycle of its frame (``architecture.rst``). The change adds two registers and
+a compare on the beat counter. We repeated the third run on the old RTL
+beside it, and it gave the same figures but for the layout time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``nyk_enc``
+     - Third run
+     - Fourth run (changed RTL)
+   * - Cells / registers after synthesis of the unit alone
+     - 13,242 / 3,463
+     - 13,240 / 3,465
+   * - Setup / hold at ``WC`` (ps)
+     - +783.3 / +48.6
+     - +728.6 / +64.2
+   * - Setup / hold at ``BC`` (ps)
+     - +866.2 / +9.2
+     - +835.5 / +8.7
+   * - Cells / area (um2)
+     - 18,481 / 2,385
+     - 18,558 / 2,389
+   * - Nets routed, DRC
+     - 18,566 of 18,566, 0
+     - 18,643 of 18,643, 0
+   * - Layout time
+     - 41 s (45 s before)
+     - 64 s
+
+The worst setup path of the fourth run is in the parity engine (``row_reg``
+to ``pivot_shift_reg``) and does not pass the new registers. In the third run
+it was from ``rst`` to ``m_code_valid``.
+
 Equivalence
 -----------
 
 ``make equivalence`` proves one routed unit (``nyk_out`` by default,
 ``EQUIV_UNIT`` for another) equivalent to its RTL, with the register files
 compared at their pins. The routed netlists of all seven units passed, and
-so did that of the fourth ``nyk_sync`` run.
+so did those of the fourth ``nyk_sync`` run and the fourth ``nyk_enc`` run.
 
 What is left out
 ----------------
