@@ -122,8 +122,7 @@ Transmit path
      - ``s_info_tready`` low while both slots are full, a slot freed in the
        last cycle of its frame, ``s_info_tready`` rising 2 cycles later
      - ``release_info_ready_z256``
-     - ``input_check.check_info_input`` (strict), **fails**: rises 4 cycles
-       early
+     - ``input_check.check_info_input`` (strict)
    * - Line output
      - ``m_code_valid`` within 64 cycles of reset, first beat 4 cycles after
        reset, first frame a fill frame at rate 8
