@@ -35,7 +35,7 @@ module nyk_dec_formal #(
   localparam ID_W = `NYK_BUF_ID_W;
   localparam COL_W = `NYK_COL_W;
   localparam COLS = `NYK_BASE_COLS;
-  localparam ROWS_A_LANE = 8;
+  localparam ROWS_A_LANE = 12;  // eight queued and four in write-back
   localparam COUNT_W = 5;
 
   wire [BUFFERS-1:0] may_issue;
@@ -142,7 +142,7 @@ module nyk_dec_formal #(
   integer l;
 
   // ROWS HELD BY EACH LANE
-  // A lane ends only rows it was given, and holds at most eight.
+  // A lane ends only rows it was given, and holds at most twelve.
   reg [COUNT_W-1:0] rows_on[0:1][0:BUFFERS-1];
   reg [        7:0] lane_total[0:1];
 
