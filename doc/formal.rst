@@ -3,18 +3,20 @@ Formal proofs
 
 The proofs cover the control rules that a simulation reaches only by
 chance: ownership of the frame buffers, the order of releases, the decoder's
-scoreboard, the frame period of the line, the register block's response time
-the sideband of delivered frames and the check engine's uncorrectable flag.
-Each proof runs on one unit, or on two units of the decoder, at LIFT = 32 with
-free inputs. The architecture's rules on those inputs are written as
-assumptions. Apart from the check engine, the datapaths either fall out of the
-cone of influence or are cut off, as noted below.
+scoreboard, write lanes and completion, the frame period of the line, the
+register block's response time, the sideband of delivered frames and the check
+engine's uncorrectable flag. Each proof runs on one unit, on two units of the
+decoder or on the whole decoder, at LIFT = 32 with free inputs. The
+architecture's rules on those inputs are written as assumptions. Apart from
+the check engine, the datapaths either fall out of the cone of influence or
+are cut off, as noted below.
 
 ``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, writes its
 work and log to ``build/formal/``, prints one line a proof and fails if any
 proof fails, stays undecided or passes its time limit. Every proof has a limit
-of 300 seconds, except ``check_flag`` with 900. The whole target takes about
-8 minutes (7 min 53 s in one run), most of it in ``check_flag``.
+of 300 seconds, except ``check_flag`` with 900. The whole target took
+7 min 53 s in one run before ``dec_lanes`` and ``dec_drain`` were added, most of
+it in ``check_flag``, and the two add a little over a minute each.
 ``make formal PROOFS="csr_response out_flag"`` runs a subset.
 
 The RTL is read with ``read_slang``, which takes only immediate assertions
@@ -53,7 +55,17 @@ Proofs
      - ``nyk_dec_issue`` with ``nyk_dec_frame``
      - smtbmc k-induction
      - Proved, induction depth 3
-     - 28 s
+     - 34 s
+   * - ``dec_lanes.sby``
+     - ``nyk_dec``
+     - smtbmc k-induction
+     - Proved, induction depth 3
+     - 1 min 12 s
+   * - ``dec_drain.sby``
+     - ``nyk_dec``
+     - smtbmc k-induction
+     - Proved, induction depth 8
+     - 1 min 16 s
    * - ``enc_period.sby``
      - ``nyk_enc_line``
      - smtbmc k-induction
@@ -104,8 +116,9 @@ them. Three assumptions come from the architecture:
   the cycle after its control, so no lane gives write control with enables
   for a buffer in the cycle of that buffer's ``decode_done``.
 
-The decoder's side of the last rule is not proved. ``write_lane0_before_done``
-and ``write_lane1_before_done`` in ``nyk_dec_checker`` check it in simulation.
+``dec_lanes`` proves the decoder's side of the last rule. The decoder's side
+of the second rule is proved only from the point at which the frame's lane
+holds no queued row of it (``dec_drain``).
 
 The proved properties are:
 
@@ -144,10 +157,19 @@ Decoder issue
 The write lanes are left out. Their status, the commits and the row ends are
 free inputs, under these rules:
 
-* a lane ends only rows it was given and holds at most eight,
+* a lane ends only rows it was given,
+* a lane holds at most twelve rows from the row's queueing to its row end,
+  and its ``rows_full`` is high whenever it holds twelve,
 * a commit names a column below 36,
 * a buffer enters DECODE with ``decode_start`` and leaves it the cycle after
-  its ``decode_done``.
+  its ``decode_done``, and a frame's ``decode_start`` finds no row of the
+  buffer on either lane.
+
+``dec_lanes`` proves the lane rules and the empty lanes at ``decode_start``
+on the whole decoder, so the two proofs form an assume-guarantee pair. The
+buffer's part of the last rule is assumed in both. The lane's ``rows_full`` counts only the eight entries of its queue, and a row
+leaves the queue four cycles before its row end, so the bound is twelve and
+not eight.
 
 The wrapper keeps its own pending bit for each buffer and column, set when a
 pair that reads the column issues and cleared by the commit of its
@@ -157,6 +179,56 @@ lane still holds rows of that frame, that one row is queued a cycle, and
 that a frame issues no further pair from the cycle of its
 ``decode_deadline``. With one lane a frame, the two write lanes never write
 one buffer at the same time.
+
+Decoder lanes and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/dec_lanes.sv`` wraps the whole ``nyk_dec``: the issue stage, the
+datapath, both write lanes, the frame state, the rotation table and the check
+engine. The posteriors, the check engine's inputs and the rotation lookup are
+free. The datapath values fall out of the cone of influence except through
+each lane's row check, so the two registers that form ``row_end_ok``
+(``row_nonzero_reg`` and ``row_unsteady_reg``) are cut with ``cutpoint`` and
+are free in every cycle. A row may therefore pass or fail its check at any
+time, and early stop may end a frame after any iteration. The frame inputs
+follow ``nyk_buf``:
+
+* a buffer enters DECODE with ``decode_start`` and leaves it only in the
+  cycle after its ``decode_done``,
+* at most three buffers are in DECODE,
+* a frame's rate is at most 8 and does not change while it is in DECODE,
+* ``decode_deadline`` pulses only for a buffer in DECODE, never in the cycle
+  of its ``decode_start``. Because a frame closes at least 202 cycles before
+  its release time, its decode starts before R - 200.
+
+``decode_slot``, ``decode_age`` and ``cfg_early_stop`` are free.
+
+The wrapper counts the rows of each buffer on each lane from the cycle a row
+is queued to its row end. It proves:
+
+* no lane gives write control with an enable for a buffer in the cycle of
+  that buffer's ``decode_done``, and ``decode_done`` names only a buffer that
+  is decoding,
+* a lane ends only rows it was given, holds at most twelve rows and raises
+  ``rows_full`` whenever it holds twelve,
+* every commit names a column below 36,
+* a frame's ``decode_start`` finds no row of its buffer on either lane.
+
+The strengthening assertions tie the wrapper's counts to the lane's queue
+(head, tail and count), to the row ends in its three write-back stages and in
+``row_end_valid``, and to the frame's outstanding count. A pair in write-back
+always belongs to a row that is still counted. Since ``decode_done`` follows
+a cycle in which the frame has no row outstanding, no write of the frame can
+be in write-back then.
+
+``dec_drain.sby`` reads the same wrapper with ``DRAIN`` defined. Once a frame
+is past its ``decode_deadline`` and no row of it is left in its lane's queue,
+its ``decode_done`` comes within 7 cycles. The last row end reaches the frame
+state 4 cycles after the row leaves the queue, ``decode_done`` follows a cycle
+later, and a frame can wait behind two lower-numbered frames that complete in
+the same cycle. The bound is exact, because with 6 cycles a BMC run finds a
+counterexample at step 12. The time from the deadline until the lane's queue
+holds no row of the frame is not proved (see below).
 
 Line framer
 ~~~~~~~~~~~
@@ -229,6 +301,17 @@ Every proof was run against a planted fault in a copy of the RTL under
    * - ``dec_scoreboard``
      - the bank B column left out of the hazard, and the lane choice ignoring
        ``frame_busy``
+   * - ``dec_lanes``
+     - a frame counted as busy only with two rows outstanding (the induction
+       fails on the write rule, and an 18-step BMC run finds a
+       ``decode_done`` at step 5 while a row of the frame is still on its
+       lane), a row end for every pair (the induction fails, and a 16-step
+       BMC run is too short to reach a row's second write-back), and the row
+       end's buffer taken one write-back stage early (BMC counterexample at
+       step 8)
+   * - ``dec_drain``
+     - a frame past its deadline not taken as ready to complete (BMC
+       counterexample at step 11)
    * - ``enc_period``
      - period step of 8 instead of 16 (abc pdr finds a counterexample from
        reset), and one beat too many a frame
@@ -245,14 +328,19 @@ Not proved
 * The check engine's flag at rates 1 to 8. ``check_flag`` proves it at rate
   0 only, and the decoder unit tests check the other rates against the model
   in simulation.
-* The decoder's drain after ``decode_deadline``. ``dec_scoreboard`` proves
-  that no pair issues after the deadline, but the time the lanes take to end
-  the rows already queued is not proved, and the buffer proofs assume that a
-  frame has its ``decode_done`` by its check slot. ``done_by_check_slot`` in
-  ``nyk_dec_checker`` checks the 30 cycles in simulation. A bound of four
-  cycles from a frame being ready to complete to its ``decode_done`` was
-  tried and left undecided by induction at depth 3, so it was dropped.
-* The write lanes themselves (``nyk_dec_lane``) and the datapaths.
+* The decoder's drain after ``decode_deadline`` up to the point at which
+  the frame's lane holds no queued row of it. The buffer needs
+  ``decode_done`` no later than 29 cycles after the deadline pulse, because
+  it decides the frame's move to CHECK in cycle R - 171. After the deadline no
+  row of the frame issues (``dec_scoreboard``) and the last 7 cycles are
+  proved (``dec_drain``), but the rows ahead of the frame's last row on its
+  lane must still be written back, and the proof would need a bound on how
+  far a lane falls behind the issue stage. The Q store alone bounds that
+  backlog at 32 pairs, which is too many.
+  ``done_by_check_slot`` in ``nyk_dec_checker`` checks the drain in
+  simulation, with a limit of 30 cycles, one more than the buffer allows.
+* The lane's data: the posteriors it writes, its row checks (cut in
+  ``dec_lanes``) and the datapaths.
 * Liveness in general. The bounds above are safety properties over a fixed
   number of cycles.
 
@@ -280,6 +368,12 @@ The concurrent SVA that match the proofs are:
    * - ``dec_scoreboard``
      - ``read_after_write_a``, ``read_after_write_b``, ``lanes_apart``,
        ``one_lane_a_frame`` (``nyk_dec_checker``)
+   * - ``dec_lanes``
+     - ``write_lane0_before_done``, ``write_lane1_before_done``,
+       ``done_once`` (``nyk_dec_checker``)
+   * - ``dec_drain``
+     - ``done_by_check_slot`` (``nyk_dec_checker``), which checks the whole
+       drain
    * - ``enc_period``
      - ``a_frame_period``, ``a_frame_beats``, ``a_first_frame``
        (``nyk_enc_checker``)
