@@ -113,9 +113,10 @@ module nyk_dec_lanes_formal #(
   integer l;
 
   // FRAMES FROM THE BUFFERS
-  // A buffer enters DECODE with decode_start and leaves it the cycle after its
-  // decode_done. Its rate is fixed while it decodes, and its deadline comes
-  // only while it is in DECODE, after the cycle of its decode_start.
+  // A buffer enters DECODE with decode_start and leaves it only in the cycle
+  // after its decode_done, and at most three are in DECODE. Its rate is fixed
+  // while it decodes, and its deadline comes only while it is in DECODE, after
+  // the cycle of its decode_start.
   reg [BUFFERS-1:0] active_last;
   reg               done_last;
   reg [   ID_W-1:0] done_buffer_last;
