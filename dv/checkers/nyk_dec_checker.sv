@@ -42,7 +42,7 @@ module nyk_dec_checker (
   localparam int SLOT_W = `NYK_SLOT_W;
   localparam int WORD_W = `NYK_WORD_W;
   localparam int WORDS = `NYK_BANK_WORDS;
-  localparam int DEADLINE_CYCLES = `NYK_DEADLINE_LEAD - `NYK_CHECK_LEAD;
+  localparam int DEADLINE_CYCLES = `NYK_DEADLINE_LEAD - `NYK_CHECK_LEAD - 1;  // move to CHECK decided at R - 171
   localparam int CHECK_CYCLES = `NYK_CHECK_CYCLES_MAX;
 
   // OUTSTANDING WRITES
