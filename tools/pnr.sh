@@ -4,6 +4,8 @@ set -euo pipefail
 top=$1
 filelist=$2
 outdir=$3
+shift 3
+units=("$@")
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cores=${PNR_CORES:-3}
@@ -16,7 +18,12 @@ mkdir -p "$outdir"
 outdir=$(cd "$outdir" && pwd)
 
 # SYNTHESIS
-bash "$root/tools/synth.sh" "$top" "$filelist" "$outdir/synth"
+# A top that holds the units keeps them as modules of their own, so that its
+# layout has the same unit boundaries as the layouts of the units.
+case " ${units[*]} " in
+  *" $top "*) units=() ;;
+esac
+bash "$root/tools/synth.sh" "$top" "$filelist" "$outdir/synth" "${units[@]}"
 
 # LAYOUT
 # The flow takes the netlist as it is and runs every stage after synthesis

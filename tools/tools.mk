@@ -21,8 +21,9 @@ TOP_SIM ?= tools/sim_top.sh
 TOP_SECOND_CMD = POPPY=$(POPPY) NYK_SECOND_SIM=$(TOP_SIM) $(PYTHON) dv/scripts/run_top.py --simulator second --start $(2) $(1)
 
 # $(1) top module, $(2) file list, $(3) output folder: synthesis, then the
-# OpenROAD flow scripts on laypnr with syn/config.mk
-PNR_CMD = bash tools/pnr.sh $(1) $(2) $(3)
+# OpenROAD flow scripts on laypnr with syn/config.mk. A top that holds the
+# units keeps them.
+PNR_CMD = bash tools/pnr.sh $(1) $(2) $(3) $(SYNTH_UNITS)
 
 # $(1) unit, $(2) file list, $(3) its layout folder, $(4) output folder
 EQUIV_CMD = bash tools/eqcheck.sh $(1) $(2) $(3) $(4)
