@@ -9,7 +9,7 @@ PYTHON     ?= python3
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr equivalence gatelevel mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr unit-paths top-paths equivalence gatelevel mutants formal clean
 
 all: lint elab test
 
@@ -68,6 +68,15 @@ pnr:
 	  $(PYTHON) syn/check_layout.py $(BUILD_DIR)/pnr/$$unit $$unit || status=1; \
 	done; \
 	exit $$status
+
+# PATHS BETWEEN UNITS
+# From the layouts of the seven units, or from a layout of the whole top
+# (make pnr PNR_UNITS=nyk_fec)
+unit-paths:
+	$(PYTHON) syn/check_unit_paths.py $(BUILD_DIR)/pnr
+
+top-paths:
+	$(PYTHON) syn/check_unit_paths.py $(BUILD_DIR)/pnr --whole-top $(TOP)
 
 # EQUIVALENCE OF ONE ROUTED UNIT WITH ITS RTL
 EQUIV_UNIT ?= nyk_out

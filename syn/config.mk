@@ -25,8 +25,9 @@ export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 
 # The frame buffer's 48 register files and 2,717 port bits crowd the wires
-# at 45%.
-ifeq ($(DESIGN_NAME),nyk_buf)
+# at 45%. The whole top holds them and the decoder's 46 register files, and
+# takes the same utilization.
+ifneq ($(filter $(DESIGN_NAME),nyk_buf nyk_fec),)
 export CORE_UTILIZATION = 30
 endif
 
