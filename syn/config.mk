@@ -36,5 +36,11 @@ endif
 # picoseconds off the estimate that the repair works from.
 export HOLD_SLACK_MARGIN = 10
 
+# In the whole top, laid out only as a check of the assembly, detailed routing
+# took up to 14 ps off hold paths that the repair had left 10 ps in hand.
+ifeq ($(DESIGN_NAME),nyk_fec)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
