@@ -36,8 +36,10 @@ same settings and constraints:
      - 5,526
      - 0
 
-The units are not yet assembled into a top-level layout, so the paths
-between units are timed only through the port budgets below.
+Each unit is timed against the port budgets below. The paths between units
+are then checked by adding their two halves from the unit layouts, and the
+whole top has been laid out once as a check of the assembly (see `Paths
+between units`_).
 
 Flow
 ----
@@ -69,6 +71,10 @@ The settings in ``syn/config.mk`` are:
        ``fakeregfile_128x64``, one Liberty corner used at both, halo 2 um
    * - Core utilization
      - 45%, and 30% for ``nyk_buf``
+   * - Core utilization of the whole top
+     - 30%, as for ``nyk_buf`` (assembly check only)
+   * - Hold repair margin of the whole top
+     - 20 ps (assembly check only)
    * - Placement density
      - 0.60
    * - Hold repair margin
@@ -227,9 +233,272 @@ that of these cells, macros included.
      - 0
      - 32 s
      - pass
+   * - ``nyk_fec`` (whole top)
+     - +149.1
+     - +36.7
+     - +606.5
+     - +6.7
+     - 254,181
+     - 43,686
+     - 121,784
+     - 262,493 of 262,493
+     - 0
+     - 307 s
+     - pass
 
 Layout times are on 3 cores, with synthesis (under a minute a unit) before
-them. The whole ``make pnr`` takes about 10 minutes.
+them. The whole ``make pnr`` takes about 10 minutes. The whole top (last row)
+is not part of it. It is laid out on 4 cores as a check of the assembly.
+
+Paths between units
+-------------------
+
+A path from a register of one unit to a register of another is timed in two
+halves, each against a port budget of a fifth of the cycle. We check the two
+halves together in two ways: from the seven unit layouts, which are the
+deliverable, and in a layout of the whole top.
+
+From the unit layouts
+~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-paths`` runs ``syn/check_unit_paths.py`` on ``build/pnr``. For
+every routed unit and corner it runs sta on ``6_final.v`` with
+``6_final.spef`` and ``6_final.sdc`` (``syn/unit_ports.tcl``). The port
+budgets are replaced by zero delays from the ideal clock edge at ``clk`` and
+the uncertainty is set to zero, so that sta gives, for each edge at each
+port:
+
+* at an output, the latest and earliest arrival from a register of the unit,
+* at an input, the time that the path to the first register needs, setup or
+  hold included,
+* for every path that runs from an input straight to an output, its longest
+  and shortest delay.
+
+The script then follows every net between two units in ``rtl/nyk_fec.v``,
+bit by bit and for each receiving unit. The latest arrival plus the time
+needed at the input must fit in the cycle less the 50 ps uncertainty, and
+the earliest arrival plus the hold time needed must exceed the uncertainty.
+A path through a unit (``rot_column`` through ``nyk_dec`` back to
+``nyk_out``, ``rx_locked`` through ``nyk_est``) is followed to the unit where
+it ends, at its worst edge. A missing or unparsed report, a port of the top
+that no report has, a net without a driver, or a loop between units fails
+the check.
+
+The wires between units are taken as zero, as if the units abut. The clock
+is taken to reach the registers of every unit at the same time, as a
+balanced top-level tree would, so each unit's times are counted from its own
+insertion delay (the median clock latency of its registers):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Insertion delay WC (ps)
+     - Insertion delay BC (ps)
+   * - ``nyk_enc``
+     - 136.7
+     - 79.9
+   * - ``nyk_sync``
+     - 137.7
+     - 83.9
+   * - ``nyk_buf``
+     - 248.4
+     - 145.1
+   * - ``nyk_dec``
+     - 310.1
+     - 179.8
+   * - ``nyk_est``
+     - 129.5
+     - 77.5
+   * - ``nyk_out``
+     - 87.9
+     - 53.5
+   * - ``nyk_csr``
+     - 95.8
+     - 59.2
+
+There are 93 nets between units, with 3,001 pairs of a driving and a
+receiving port bit. Eleven are driven by a constant (``rot_shift[7:5]`` among
+them) and eight reach no register in the receiving unit (``rot_buffer`` and
+``rot_column`` in ``nyk_dec``, which only pass through to ``rot_shift``).
+One path starts at a port of the top (``rst`` through ``nyk_buf`` to
+``fill_grant``) and is left to the port budgets. On the unit layouts of the
+results above the check passes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Check
+     - Worst slack (ps)
+     - Net
+     - Units
+   * - ``WC``
+     - setup
+     - +308.2
+     - ``decode_active[3]``
+     - ``nyk_buf`` to ``nyk_dec``
+   * - ``WC``
+     - hold
+     - +136.6
+     - ``check_corrected[12]``
+     - ``nyk_dec`` to ``nyk_csr``
+   * - ``BC``
+     - setup
+     - +981.0
+     - ``decode_active[3]``
+     - ``nyk_buf`` to ``nyk_dec``
+   * - ``BC``
+     - hold
+     - +33.5
+     - ``check_corrected[1]``
+     - ``nyk_dec`` to ``nyk_csr``
+
+With ``--clock ports`` the clock is taken to reach the ``clk`` port of every
+unit at the same time instead, so that the deeper trees of ``nyk_buf`` and
+``nyk_dec`` capture late. Hold at ``BC`` then misses by up to 31.9 ps on
+``cfg_early_stop`` (``nyk_csr`` to ``nyk_dec``), 21.8 ps on ``close_stamp``
+(``nyk_sync`` to ``nyk_buf``) and 19.9 ps on ``out_rd_column`` (``nyk_out``
+to ``nyk_buf``). Setup is worst at +369.9 ps (``WC``) and hold at ``WC`` at
++37.4 ps. A top-level clock tree must therefore balance the insertion delays
+of the units, or these paths need hold buffers.
+
+As a cross-check, sta read the seven routed netlists and their parasitics
+together, connected as in ``rtl/nyk_fec.v`` with the clock at every ``clk``
+port at once, and timed the worst path from each unit to each other unit.
+Its slacks were within 17 ps of those of the check with ``--clock ports``
+either way (the check was the lower in 50 of the 78 pairs), and it found the
+same three hold misses at ``BC`` (-21.0, -20.4 and -15.7 ps). We did not
+trace the differences. They are expected at the ports, whose nets each unit
+layout times with nothing outside the unit driving or loading them. This
+cross-check is not kept as a script.
+
+The check takes about 2.5 minutes on 2 jobs, most of it sta on ``nyk_dec``
+and ``nyk_buf``, so it has a target of its own rather than a place in
+``make pnr``. It needs all seven units laid out in ``build/pnr``.
+
+Whole top
+~~~~~~~~~
+
+``make pnr PNR_UNITS=nyk_fec PNR_CORES=4 PNR_TIME_LIMIT=4500`` lays out the
+whole top from the same settings and constraints, with two settings of its
+own: the utilization of ``nyk_buf``, because the top holds its register files
+and those of ``nyk_dec``, and a hold repair margin of 20 ps (below).
+Synthesis keeps the seven units as modules of their own, as ``make synth``
+does. The flow flattens them into one block with one clock tree and runs its
+own placement, buffering and hold repair, so this layout is a check that the
+units fit together and that the paths between them close when timed
+together. It is not the deliverable.
+
+We laid it out three times. The first run was on the ``nyk_sync`` with shift
+lines, the others on the current RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Whole top
+     - First run
+     - Second run
+     - Third run
+   * - ``nyk_sync`` delays
+     - shift lines
+     - rings
+     - rings
+   * - Hold repair margin (ps)
+     - 10
+     - 10
+     - 20
+   * - Cells / registers after synthesis
+     - 166,225 / 38,520
+     - 170,609 / 38,341
+     - 170,609 / 38,341
+   * - Setup / hold at ``WC`` (ps)
+     - +122.7 / +14.8
+     - +166.9 / +33.2
+     - +149.1 / +36.7
+   * - Setup / hold at ``BC`` (ps)
+     - +602.8 / +4.7
+     - +602.4 / -3.8
+     - +606.5 / +6.7
+   * - Cells / area (um2)
+     - 240,256 / 42,325
+     - 240,855 / 42,326
+     - 254,181 / 43,686
+   * - Core (um2)
+     - 120,637
+     - 121,784
+     - 121,784
+   * - Nets routed, DRC
+     - 248,570 of 248,570, 0
+     - 249,167 of 249,167, 0
+     - 262,493 of 262,493, 0
+   * - Layout time
+     - 246 s
+     - 268 s
+     - 307 s
+   * - Paths between units, setup ``WC`` / hold ``BC`` (ps)
+     - +289.9 / +7.8
+     - +260.5 / +8.7
+     - +243.7 / +17.7
+   * - ``syn/check_layout.py``
+     - pass
+     - hold ``BC`` missed
+     - pass
+
+In the second run hold at ``BC`` missed by 3.8 ps inside ``nyk_dec`` (a
+message queue register to ``g_lane[1].u_lane.message_reg[12]``) and by less
+than 1 ps in four more paths inside ``nyk_dec`` and ``nyk_sync``. The repair
+after global routing had left every hold path 10 ps in hand, and detailed
+routing took up to 14 ps off some of them. The paths between units met hold
+in that run as well. The top therefore repairs hold with 20 ps in hand, which
+added some 13,000 cells, and the third run passes.
+
+``make top-paths`` times the worst path from each unit to each other unit in
+the layout with sta (``syn/top_unit_paths.tcl``, about 5 minutes with the
+two corners in parallel). In the third run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Check
+     - Slack (ps)
+     - From
+     - To
+     - Start point
+     - End point
+   * - ``WC``
+     - setup
+     - +243.7
+     - ``nyk_buf``
+     - ``nyk_dec``
+     - ``check_start_reg``
+     - ``u_check.counted_reg[29]``
+   * - ``WC``
+     - hold
+     - +84.7
+     - ``nyk_csr``
+     - ``nyk_est``
+     - ``lane_class_reg[14]``
+     - ``u_hist.lane_bin_reg[14][4]``
+   * - ``BC``
+     - setup
+     - +925.7
+     - ``nyk_sync``
+     - ``nyk_buf``
+     - ``col_index[5]``
+     - ``waddr_in[2]`` of a register file of ``u_post_b``
+   * - ``BC``
+     - hold
+     - +17.7
+     - ``nyk_csr``
+     - ``nyk_est``
+     - ``lane_class_reg[14]``
+     - ``u_hist.lane_bin_reg[14][4]``
+
+As in the check from the unit layouts, the worst setup path between units
+runs from ``nyk_buf`` to ``nyk_dec`` at ``WC``. The worst setup path of the
+whole top (+149.1 ps) is not one between units.
 
 Runs
 ----
@@ -341,7 +610,9 @@ so did that of the fourth ``nyk_sync`` run.
 What is left out
 ----------------
 
-* The top-level assembly of the units and the timing of paths between them.
+* A top-level assembly of the seven unit layouts as blocks, with its own
+  clock distribution and the wires between them. The whole top is laid out
+  only flat, as a check.
 * The full-size design (``LIFT`` = 256).
 * DRC and LVS beyond the router's own check, IR drop, and power.
 * The register files have one Liberty corner, which is used at ``BC`` as
