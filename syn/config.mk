@@ -25,8 +25,9 @@ export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 
 # The frame buffer's 48 register files and 2,717 port bits crowd the wires
-# at 45%.
-ifeq ($(DESIGN_NAME),nyk_buf)
+# at 45%. The whole top holds them and the decoder's 46 register files, and
+# takes the same utilization.
+ifneq ($(filter $(DESIGN_NAME),nyk_buf nyk_fec),)
 export CORE_UTILIZATION = 30
 endif
 
@@ -34,6 +35,12 @@ endif
 # Hold is repaired with 10 ps in hand, because the routed wires take a few
 # picoseconds off the estimate that the repair works from.
 export HOLD_SLACK_MARGIN = 10
+
+# In the whole top, laid out only as a check of the assembly, detailed routing
+# took up to 14 ps off hold paths that the repair had left 10 ps in hand.
+ifeq ($(DESIGN_NAME),nyk_fec)
+export HOLD_SLACK_MARGIN = 20
+endif
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
