@@ -1,13 +1,13 @@
 [options]
-mode bmc
-depth 47
+mode prove
+depth 10
 timeout 900
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D NYK_LIFT=32 -D RATE_LIMIT=0 -G LIFT_W=5 -I rtl rtl/nyk_code_table.v rtl/nyk_dec_shifter.v rtl/nyk_dec_check.v check_flag.sv --top nyk_check_formal
+read_slang -D NYK_LIFT=32 -G LIFT_W=5 -I rtl rtl/nyk_code_table.v rtl/nyk_dec_shifter.v rtl/nyk_dec_check.v check_flag.sv --top nyk_check_formal
 prep -top nyk_check_formal
 memory_map
 flatten

@@ -21,6 +21,7 @@ module nyk_check_formal #(
   localparam RATE_W = `NYK_RATE_W;
   localparam COL_W = `NYK_COL_W;
   localparam WORD_W = `NYK_WORD_W;
+  localparam PAIR_W = `NYK_PAIR_W;
 
   reg [1:0] phase = 2'd0;
   always @(posedge clk) if (phase != 2'd2) phase <= phase + 2'd1;
@@ -41,7 +42,7 @@ module nyk_check_formal #(
   end
 
   always @(*) begin
-    assume (rate <= `RATE_LIMIT);
+    assume (rate <= `NYK_RATE_MAX);
     if (phase != 2'd0) begin
       assume (stored_a == stored_a_last && stored_b == stored_b_last);
       assume (rotation_of == rotation_last && rate == rate_last);
@@ -136,16 +137,21 @@ module nyk_check_formal #(
 
   // REFERENCE SYNDROME
   // Lane j of a column stored with rotation r holds bit (j + r) mod Z, and
-  // check lane i of an edge with shift s sees bit (i + s) mod Z.
-  reg [LIFT-1:0] syndrome[0:ROWS-1];
-  reg            expected_flag;
+  // check lane i of an edge with shift s sees bit (i + s) mod Z, which is lane
+  // (i + s - r) mod Z of the stored word. The partial syndrome of a row after
+  // pair p is the sum of its edges over pairs 0 to p.
+  localparam INDEX_W = 8;
+
+  wire [  LIFT-1:0] syndrome       [0:ROWS-1];
+  wire [  LIFT-1:0] partial_at_row [0:ROWS-1];
+  wire [PAIR_W-1:0] pairs_of_row   [0:ROWS-1];
+  reg  [PAIR_W-1:0] done_pair;
 
   genvar row;
   genvar pair;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      wire [LIFT-1:0] edge_bits[0:2*PAIRS-1];
-      wire [`NYK_PAIR_W-1:0] row_pairs;
+      wire [LIFT-1:0] partial[0:PAIRS-1];
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
         wire used_a;
         wire used_b;
@@ -155,13 +161,13 @@ module nyk_check_formal #(
         wire [WORD_W-1:0] word_b;
         wire [`NYK_SHIFT_W-1:0] shift_a;
         wire [`NYK_SHIFT_W-1:0] shift_b;
-        wire [`NYK_PAIR_W-1:0] pairs;
+        wire [PAIR_W-1:0] pairs;
         nyk_code_table #(
             .LIFT(LIFT)
         ) u_table (
             .row           (row[`NYK_ROW_W-1:0]),
-            .pair          (pair[`NYK_PAIR_W-1:0]),
-            .write_position({`NYK_PAIR_W{1'b0}}),
+            .pair          (pair[PAIR_W-1:0]),
+            .write_position({PAIR_W{1'b0}}),
             .column        ({COL_W{1'b0}}),
             .row_pairs     (pairs),
             .row_degree    (),
@@ -177,63 +183,100 @@ module nyk_check_formal #(
             .column_bank   (),
             .column_word   ()
         );
-        if (pair == 0) begin : g_count
-          assign row_pairs = pairs;
+        wire [LIFT_W-1:0] amount_a = shift_a[LIFT_W-1:0] - rotation_of[column_a*LIFT_W+:LIFT_W];
+        wire [LIFT_W-1:0] amount_b = shift_b[LIFT_W-1:0] - rotation_of[column_b*LIFT_W+:LIFT_W];
+        wire [2*LIFT-1:0] twice_a = {2{stored_a[word_a*LIFT+:LIFT]}} >> amount_a;
+        wire [2*LIFT-1:0] twice_b = {2{stored_b[word_b*LIFT+:LIFT]}} >> amount_b;
+        wire [LIFT-1:0] bits_a = twice_a[LIFT-1:0];
+        wire [LIFT-1:0] bits_b = twice_b[LIFT-1:0];
+        wire [LIFT-1:0] pair_bits = ((pair < pairs && used_a) ? bits_a : {LIFT{1'b0}}) ^
+            ((pair < pairs && used_b) ? bits_b : {LIFT{1'b0}});
+        if (pair == 0) begin : g_first
+          assign partial[pair] = pair_bits;
+          assign pairs_of_row[row] = pairs;
+        end else begin : g_next
+          assign partial[pair] = partial[pair-1] ^ pair_bits;
         end
-        reg [LIFT-1:0] bits_a;
-        reg [LIFT-1:0] bits_b;
-        integer i;
-        always @(*) begin
-          for (i = 0; i < LIFT; i = i + 1) begin
-            bits_a[i] = stored_a[word_a*LIFT+(i+shift_a-rotation_of[column_a*LIFT_W+:LIFT_W])%LIFT];
-            bits_b[i] = stored_b[word_b*LIFT+(i+shift_b-rotation_of[column_b*LIFT_W+:LIFT_W])%LIFT];
-          end
-        end
-        assign edge_bits[2*pair] = (pair < row_pairs && used_a) ? bits_a : {LIFT{1'b0}};
-        assign edge_bits[2*pair+1] = (pair < row_pairs && used_b) ? bits_b : {LIFT{1'b0}};
       end
+      assign syndrome[row] = partial[PAIRS-1];
+      assign partial_at_row[row] = partial[done_pair];
     end
   endgenerate
 
+  // POSITION IN THE CHECK
+  // The engine requests one pair a cycle from check_start, rows in order and
+  // pairs in order. A pair requested elapsed = n cycles after check_start is in
+  // syndrome_reg from n + 6, and check_done follows the last pair by 6 cycles.
+  localparam LATENCY = 6;
+
+  reg  [INDEX_W-1:0] elapsed;
+  reg  [INDEX_W-1:0] row_first     [0:ROWS];
+  reg  [INDEX_W-1:0] total;
+  reg  [`NYK_ROW_W-1:0] issue_row;
+  reg  [PAIR_W-1:0] issue_pair;
+  reg  [`NYK_ROW_W-1:0] done_row;
+  reg  [INDEX_W-1:0] done_index;
+  reg                done_valid;
+  reg                expected_flag;
+  reg                flag_so_far;
+  wire [`NYK_ROW_W-1:0] last_row = `NYK_CORE_ROWS - 1 + rate;
+
+  always @(posedge clk) begin
+    if (phase == 2'd0) elapsed <= {INDEX_W{1'b0}};
+    else if (elapsed != {INDEX_W{1'b1}}) elapsed <= elapsed + 1'b1;
+  end
+
   integer r;
-  integer e;
   always @(*) begin
+    row_first[0] = {INDEX_W{1'b0}};
+    for (r = 0; r < ROWS; r = r + 1)
+      row_first[r+1] = row_first[r] + {{(INDEX_W - PAIR_W) {1'b0}}, pairs_of_row[r]};
+    total = row_first[last_row+1];
+
+    issue_row = {`NYK_ROW_W{1'b0}};
+    for (r = 1; r < ROWS; r = r + 1) if (elapsed >= row_first[r]) issue_row = r;
+    issue_pair = elapsed - row_first[issue_row];
+
+    done_index = elapsed - LATENCY;
+    done_valid = elapsed >= LATENCY && done_index < total;
+    done_row = {`NYK_ROW_W{1'b0}};
+    for (r = 1; r < ROWS; r = r + 1) if (done_index >= row_first[r]) done_row = r;
+    done_pair = done_index - row_first[done_row];
+
     expected_flag = 1'b0;
-    for (r = 0; r < ROWS; r = r + 1) syndrome[r] = {LIFT{1'b0}};
-    for (e = 0; e < 2 * PAIRS; e = e + 1) begin
-      syndrome[0] = syndrome[0] ^ g_row[0].edge_bits[e];
-      syndrome[1] = syndrome[1] ^ g_row[1].edge_bits[e];
-      syndrome[2] = syndrome[2] ^ g_row[2].edge_bits[e];
-      syndrome[3] = syndrome[3] ^ g_row[3].edge_bits[e];
-      syndrome[4] = syndrome[4] ^ g_row[4].edge_bits[e];
-      syndrome[5] = syndrome[5] ^ g_row[5].edge_bits[e];
-      syndrome[6] = syndrome[6] ^ g_row[6].edge_bits[e];
-      syndrome[7] = syndrome[7] ^ g_row[7].edge_bits[e];
-      syndrome[8] = syndrome[8] ^ g_row[8].edge_bits[e];
-      syndrome[9] = syndrome[9] ^ g_row[9].edge_bits[e];
-      syndrome[10] = syndrome[10] ^ g_row[10].edge_bits[e];
-      syndrome[11] = syndrome[11] ^ g_row[11].edge_bits[e];
-    end
+    flag_so_far = 1'b0;
     for (r = 0; r < ROWS; r = r + 1) begin
-      if (r <= `NYK_CORE_ROWS - 1 + rate && syndrome[r] != {LIFT{1'b0}}) expected_flag = 1'b1;
+      if (r <= last_row && syndrome[r] != {LIFT{1'b0}}) begin
+        expected_flag = 1'b1;
+        if (row_first[r+1] + LATENCY - 1 <= elapsed) flag_so_far = 1'b1;
+      end
     end
   end
 
   // PROPERTIES
-  // The check at rate 0 ends 44 cycles after check_start, so the run must see
-  // check_done and the flag is compared there.
-  localparam CHECK_END = 44;
-  reg       finished = 1'b0;
-  reg [7:0] since_start = 8'd0;
-
-  always @(posedge clk) begin
-    if (check_done && !rst) finished <= 1'b1;
-    if (phase == 2'd2 && since_start != 8'hFF) since_start <= since_start + 8'd1;
-  end
-
   always @(*) begin
     if (!rst && check_done) assert (check_uncorrectable == expected_flag);
-    if (since_start >= CHECK_END) assert (finished || check_done);
+    if (!rst) assert (check_done == (phase == 2'd2 && elapsed == total + LATENCY));
+  end
+
+  // STRENGTHENING
+  // The sequencer, the row syndrome and the flag are tied to the position in
+  // the check. The pipeline between them fills within the induction depth.
+  always @(*) begin
+    assert (phase != 2'd3);
+    if (phase != 2'd0) assert ((phase == 2'd2) == (elapsed != {INDEX_W{1'b0}}));
+    if (phase == 2'd1) begin
+      assert (!dut.busy_reg && !dut.uncorrectable_reg && !chk_rd_valid);
+      assert (!dut.valid_reg[2] && !dut.valid_reg[3] && !dut.valid_reg[4]);
+      assert (!dut.valid_reg[5] && !dut.valid_reg[6]);
+    end
+    if (phase == 2'd2) begin
+      assert (dut.rate_reg == rate);
+      assert (dut.busy_reg == (elapsed < total));
+      if (dut.busy_reg) assert (dut.row_reg == issue_row && dut.pair_reg == issue_pair);
+      if (done_valid) assert (dut.syndrome_reg == partial_at_row[done_row]);
+      assert (dut.uncorrectable_reg == flag_so_far);
+    end
   end
 
 endmodule
