@@ -14,7 +14,7 @@ cone of influence or are cut off, as noted below.
 work and log to ``build/formal/``, prints one line a proof and fails if any
 proof fails, stays undecided or passes its time limit. Every proof has a limit
 of 300 seconds, except ``check_flag`` with 900. The whole target takes about
-8 minutes (7 min 53 s in one run), most of it in ``check_flag``.
+11 minutes (10 min 45 s in one run), most of it in ``check_flag``.
 ``make formal PROOFS="csr_response out_flag"`` runs a subset.
 
 The RTL is read with ``read_slang``, which takes only immediate assertions
@@ -38,7 +38,7 @@ Proofs
      - ``nyk_csr``
      - abc pdr
      - Proved, unbounded
-     - under 1 s
+     - 1 s
    * - ``buf_ownership.sby``
      - ``nyk_buf``
      - smtbmc k-induction
@@ -53,7 +53,7 @@ Proofs
      - ``nyk_dec_issue`` with ``nyk_dec_frame``
      - smtbmc k-induction
      - Proved, induction depth 3
-     - 28 s
+     - 59 s
    * - ``enc_period.sby``
      - ``nyk_enc_line``
      - smtbmc k-induction
@@ -63,15 +63,17 @@ Proofs
      - ``nyk_out``
      - abc pdr
      - Proved, unbounded
-     - 2 s
+     - 3 s
    * - ``check_flag.sby``
      - ``nyk_dec_check``
-     - smtbmc BMC
-     - Proved to depth 47, rate 0 only
-     - 6 min 57 s
+     - smtbmc k-induction
+     - Proved, induction depth 10, rates 0 to 8
+     - 9 min 17 s
 
-Run times are from one run on a shared machine. Where k-induction is used,
-the wrapper adds strengthening assertions that tie the wrapper's own
+Run times are from one run of ``make formal`` on a shared 8-core machine,
+with at most two cores busy for it. ``check_flag`` took 7 min 4 s in an
+earlier run on its own, so its time varies with the load. Where k-induction
+is used, the wrapper adds strengthening assertions that tie the wrapper's own
 registers to the unit's registers. These are proved along with the
 properties and are not assumptions.
 
@@ -193,15 +195,35 @@ word for check lane i of an edge with shift s on a column with rotation r. At
 ``check_done`` the engine's ``check_uncorrectable`` must equal the OR of the
 active rows' syndromes.
 
-The run is bounded. Reset is held in the first cycle and ``check_start`` given
-in the second, and at rate 0 the engine gives ``check_done`` 44 cycles after
-``check_start``, which the wrapper also asserts, so depth 47 covers the whole
-check. Registers without reset start free, so the result holds for a check
-that starts after earlier ones as well, provided the earlier check is over.
-The flag is cleared by ``check_start``, so one check is one complete case.
-At rate 8 the check ends 16 cycles later, so a proof would need depth 63.
-It was not attempted, because the run at depth 47 already takes most of the
-target's time, so rates above 0 are not proved.
+The rate is free and held with the frame, so one run covers all nine rates.
+Reset is held in the first cycle and ``check_start`` given in the second. The
+engine requests one pair a cycle, so a check over P pairs ends with
+``check_done`` P + 6 cycles after ``check_start``. P is 38 at rate 0 and grows
+by 2 a rate to 54 at rate 8, so a whole check takes 44 to 60 cycles. The
+wrapper asserts that ``check_done`` comes exactly then and at no other time.
+
+The proof is by k-induction at depth 10. The wrapper counts the cycles since
+``check_start`` and maps that count to the pair being requested and the pair
+leaving the syndrome stage, using the row lengths of the code table. Its
+strengthening assertions are:
+
+* the engine is busy exactly while pairs remain, and its ``row_reg`` and
+  ``pair_reg`` name the pair the count gives,
+* ``rate_reg`` holds the rate,
+* ``syndrome_reg`` equals the wrapper's partial syndrome of the current row
+  over the pairs that have left the pipeline, which is six cycles behind the
+  requests,
+* ``uncorrectable_reg`` is the OR of the syndromes of the rows whose last pair
+  has left the pipeline,
+* in the cycle of ``check_start`` the engine is idle with an empty pipeline.
+
+The pipeline registers between the sequencer and the syndrome stage need no
+assertion of their own, because they are filled from the sequencer within
+the induction depth. The count stops at 255, and the idle cycles after the
+check are covered however long they last. Registers without reset start free, so the result holds
+for a check that starts after earlier ones as well, provided the earlier
+check is over. The flag is cleared by ``check_start``, so one check is one
+complete case.
 
 How each proof was shown to fail
 --------------------------------
@@ -236,15 +258,37 @@ Every proof was run against a planted fault in a copy of the RTL under
      - sideband taken from buffer 0, and ``ev_frame_uncorrectable`` on every
        beat
    * - ``check_flag``
-     - lane 31 of the syndrome left out of the flag (counterexample at step
-       45)
+     - lane 31 of the syndrome left out of the flag at rate 8 only, row 10
+       skipped by the sequencer, and the last row's syndrome left out of the
+       flag (see below)
+
+A fault in ``check_flag`` shows up first in a strengthening assertion, so
+the induction fails and SymbiYosys reports the proof as undecided. To see the
+flag itself go wrong from reset, each fault was also run as BMC to depth 63
+with a copy of the wrapper that has no strengthening assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Induction fails on
+     - BMC without strengthening
+   * - lane 31 left out at rate 8
+     - ``uncorrectable_reg`` (BMC with strengthening fails at step 15)
+     - wrong flag at ``check_done``, step 61, rate 8
+   * - row 10 skipped
+     - ``row_reg`` and ``pair_reg``
+     - no ``check_done`` at step 59, rate 7
+   * - last row left out of the flag
+     - ``uncorrectable_reg``
+     - wrong flag at ``check_done``, step 45, rate 0
 
 Not proved
 ----------
 
-* The check engine's flag at rates 1 to 8. ``check_flag`` proves it at rate
-  0 only, and the decoder unit tests check the other rates against the model
-  in simulation.
+* The check engine's corrected-bit count and sent-bit count
+  (``check_corrected``, ``check_bits``). The decoder unit tests compare them
+  with the model in simulation.
 * The decoder's drain after ``decode_deadline``. ``dec_scoreboard`` proves
   that no pair issues after the deadline, but the time the lanes take to end
   the rows already queued is not proved, and the buffer proofs assume that a
