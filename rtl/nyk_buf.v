@@ -108,6 +108,7 @@ module nyk_buf #(
   localparam [TIME_W-1:0] RELEASE_PROBE_RESET = RELEASE_LEAD + 1;
   localparam [TIME_W-1:0] LATENCY_BASE = `NYK_LATENCY_BASE;
   localparam [TIME_W-1:0] LATENCY_STEP = `NYK_LATENCY_STEP;
+  localparam [TIME_W-1:0] RELEASE_GAP = 200;
 
   integer b;
   integer lane;
@@ -150,6 +151,10 @@ module nyk_buf #(
   reg                       ev_frame_dropped_reg;
   reg                       ev_frame_stopped_reg;
 
+  // Last kept frame
+  reg [         TIME_W-1:0] kept_release_reg;
+  reg [        BUFFERS-1:0] kept_buffer_reg;  // one-hot, zero once it is freed
+
   // OWNERSHIP MASKS
   reg [        BUFFERS-1:0] free_mask;
   reg [        BUFFERS-1:0] fill_mask;
@@ -187,7 +192,20 @@ module nyk_buf #(
   wire [BUFFERS-1:0] grant_hit = {BUFFERS{fill_grant}} & buffer_onehot(fill_pick);
   wire [BUFFERS-1:0] close_hit = {BUFFERS{close_valid}} & buffer_onehot(close_buffer) & fill_mask;
   wire [BUFFERS-1:0] abort_hit = {BUFFERS{abort_valid}} & buffer_onehot(abort_buffer) & fill_mask;
-  wire [BUFFERS-1:0] enter_decode = close_hit & ~abort_hit;
+  wire [BUFFERS-1:0] close_keep = close_hit & ~abort_hit;
+
+  // CLOSE AND SPACING GUARD
+  // The gap is taken as one three-input sum from the input registers of the
+  // close, so the guard adds a compare and not a second carry chain in front
+  // of the state enables.
+  wire [TIME_W-1:0] close_latency = LATENCY_BASE + {{(TIME_W - RATE_W) {1'b0}}, close_rate} * LATENCY_STEP;
+  wire [TIME_W-1:0] close_release_time = close_stamp + close_latency;
+  wire [TIME_W-1:0] close_gap = close_stamp + close_latency - kept_release_reg;
+  wire kept_held = |kept_buffer_reg;
+  wire close_too_soon = kept_held & (close_gap[TIME_W-1] | (close_gap < RELEASE_GAP));
+  wire [BUFFERS-1:0] close_drop = close_keep & {BUFFERS{close_too_soon}};
+  wire [BUFFERS-1:0] enter_decode = close_keep & ~close_drop;
+
   wire [BUFFERS-1:0] done_hit = {BUFFERS{decode_done}} & buffer_onehot(
       decode_done_buffer
   ) & decode_mask;
@@ -227,7 +245,7 @@ module nyk_buf #(
           if (grant_hit[b]) state_next[b*STATE_W+:STATE_W] = STATE_FILL;
         end
         STATE_FILL: begin
-          if (abort_hit[b]) state_next[b*STATE_W+:STATE_W] = STATE_FREE;
+          if (abort_hit[b] | close_drop[b]) state_next[b*STATE_W+:STATE_W] = STATE_FREE;
           else if (close_hit[b]) state_next[b*STATE_W+:STATE_W] = STATE_DECODE;
         end
         STATE_DECODE: begin
@@ -301,10 +319,6 @@ module nyk_buf #(
     end
   end
 
-  // CLOSE
-  wire [TIME_W-1:0] close_latency = LATENCY_BASE + {{(TIME_W - RATE_W) {1'b0}}, close_rate} * LATENCY_STEP;
-  wire [TIME_W-1:0] close_release_time = close_stamp + close_latency;
-
   // CONTROL REGISTERS
   always @(posedge clk) begin
     if (rst) begin
@@ -319,6 +333,8 @@ module nyk_buf #(
       slot_reg           <= {(BUFFERS * SLOT_W) {1'b0}};
       age_reg            <= {(BUFFERS * SLOT_W) {1'b0}};
       slot_busy_reg      <= {SLOTS{1'b0}};
+      kept_release_reg   <= {TIME_W{1'b0}};
+      kept_buffer_reg    <= {BUFFERS{1'b0}};
     end else begin
       time_now_reg       <= time_now_reg + 1'b1;
       deadline_probe_reg <= deadline_probe_reg + 1'b1;
@@ -327,6 +343,12 @@ module nyk_buf #(
       state_reg          <= state_next;
       age_reg            <= age_next;
       slot_busy_reg      <= slot_busy_next;
+      if (entering) begin
+        kept_release_reg <= close_release_time;
+        kept_buffer_reg  <= enter_decode;
+      end else begin
+        kept_buffer_reg <= kept_buffer_reg & ~free_fire;
+      end
       for (b = 0; b < BUFFERS; b = b + 1) begin
         if (enter_decode[b]) begin
           rate_reg[b*RATE_W+:RATE_W]         <= close_rate;
@@ -364,6 +386,14 @@ module nyk_buf #(
     end
   end
 
+  // DROP EVENTS
+  // The counter takes one event a cycle, so a dropped close is reported one
+  // cycle later than a start that found no FREE buffer. The two never meet,
+  // because the dropped buffer is FREE in the cycle after the close and the
+  // next start is granted.
+  wire start_drop = fill_start & ~any_free;
+  reg  close_drop_last_reg;
+
   // PULSES TO THE OTHER UNITS
   always @(posedge clk) begin
     if (rst) begin
@@ -380,13 +410,15 @@ module nyk_buf #(
       ev_fill_received_reg  <= 1'b0;
       ev_frame_dropped_reg  <= 1'b0;
       ev_frame_stopped_reg  <= 1'b0;
+      close_drop_last_reg   <= 1'b0;
     end else begin
       decode_start_reg      <= enter_decode;
       decode_deadline_reg   <= deadline_fire;
       check_start_reg       <= |check_fire;
       ev_frame_received_reg <= entering;
       ev_fill_received_reg  <= entering & close_fill;
-      ev_frame_dropped_reg  <= fill_start & ~any_free;
+      close_drop_last_reg   <= |close_drop;
+      ev_frame_dropped_reg  <= start_drop | close_drop_last_reg;
       ev_frame_stopped_reg  <= leaving & decode_done_stopped;
       release_start_reg     <= |release_fire;
       if (|check_fire) begin
