@@ -18,6 +18,9 @@ GOOD_TO_LOCK = 3
 REQUEST_REPEATS = 3
 REQUEST_RESET = 8
 RX_RATE_RESET = 8
+RELEASE_SPACING = 200
+# Cycles from the beat that decides a length to the close, at most
+CLOSE_REACH = 64
 
 HUNT = "HUNT"
 CHECK = "CHECK"
@@ -57,7 +60,7 @@ class Frame:
     stamp: int = -1       # cycle of the last LLR
     decided_cycle: int = -1   # earliest cycle at which the outcome is known
     latest_cycle: int = -1    # cycle by which all nine lengths have been seen
-    outcome: str = ""     # closed, lock_lost, speculative, open
+    outcome: str = ""     # closed, spaced, lock_lost, speculative, open
     columns: np.ndarray = None
 
 
@@ -70,12 +73,66 @@ class Transactions:
     transactions: list = field(default_factory=list)
     events: list = field(default_factory=list)
     counts: dict = field(default_factory=dict)
+    undecided: list = field(default_factory=list)   # stamps the spacing rule cannot decide
 
     def closed(self):
         return [f for f in self.frames if f.outcome == "closed"]
 
+    def spaced(self):
+        return [f for f in self.frames if f.outcome == "spaced"]
+
+    def ends(self):
+        """Every frame that the receiver closed, kept or dropped by the buffers."""
+        return [f for f in self.frames if f.outcome in ("closed", "spaced")]
+
     def aborted(self):
         return [f for f in self.frames if f.outcome in ("lock_lost", "speculative")]
+
+
+class ReleaseGuard:
+    """Release time of the last kept frame, as the frame buffers hold it."""
+
+    def __init__(self):
+        self.release = None
+        self.undecided = []
+
+    def keeps(self, frame):
+        release = frame.stamp + latency(frame.rate)
+        if self.release is not None and release - self.release < RELEASE_SPACING:
+            if frame.latest_cycle + CLOSE_REACH < self.release:
+                return False
+            # The close may come before or after the earlier frame leaves
+            if frame.decided_cycle <= self.release:
+                self.undecided.append(frame.stamp)
+        self.release = release
+        return True
+
+
+def drop_spaced(result, frame):
+    """Turn a closed frame into one that the spacing rule drops at its close."""
+    frame.outcome = "spaced"
+    for item in result.transactions:
+        if item["kind"] == "close" and item["frame"] == frame.index:
+            item["dropped"] = True
+    event = {"kind": "frame_dropped", "position": frame.start, "cycle": frame.decided_cycle,
+             "stamp": frame.stamp, "reason": "spacing"}
+    later = [k for k, e in enumerate(result.events) if e["cycle"] > event["cycle"]]
+    result.events.insert(later[0] if later else len(result.events), event)
+    if result.counts:
+        result.counts["frames_received"] -= 1
+        result.counts["frames_dropped"] += 1
+        if frame.fill:
+            result.counts["fill_frames_in"] -= 1
+
+
+def guard_releases(result):
+    """Apply the release spacing rule to every closed frame, in stream order."""
+    guard = ReleaseGuard()
+    for frame in sorted(result.closed(), key=lambda f: f.start):
+        if not guard.keeps(frame):
+            drop_spaced(result, frame)
+    result.undecided = guard.undecided
+    return result
 
 
 class _Stream:
@@ -182,13 +239,15 @@ class _RateState:
 
 
 class _Receiver:
-    def __init__(self, llr_trace, lift, threshold):
+    def __init__(self, llr_trace, lift, threshold, guard=True):
         self.stream = _Stream(llr_trace, lift, threshold)
         self.lift = lift
+        self.guard = guard
         self.out = Transactions(lift=lift)
         self.counts = {
             "frames_received": 0,
             "fill_frames_in": 0,
+            "frames_dropped": 0,
             "cw_failed": 0,
             "headers_missed": 0,
             "locks_lost": 0,
@@ -378,7 +437,8 @@ class _Receiver:
             if not frame.header_good:
                 misses += 1
                 self.counts["headers_missed"] += 1
-                self.event("header_missed", position + ALIGN_BITS - 1)
+                # The header's place is known only once the frame before it is decided
+                self.event("header_missed", max(position + ALIGN_BITS - 1, previous_decided))
                 if misses == MISSES_TO_LOSE:
                     self.counts["locks_lost"] += 1
                     decided = max(position + ALIGN_BITS - 1, previous_decided)
@@ -451,32 +511,37 @@ class _Receiver:
         self.out.counts["peer_request"] = self.peer_request
         self.out.counts["rx_rate"] = self.rx_rate
         self.out.transactions.sort(key=lambda t: t["cycle"])
+        if self.guard:
+            guard_releases(self.out)
         return self.out
 
 
-def frames(llr_trace, lift, hunt_threshold=6):
+def frames(llr_trace, lift, hunt_threshold=6, guard=True):
     """Buffer-level transactions and counted events of an LLR trace.
 
     llr_trace holds (cycle, lanes) for every valid beat, lanes being 16 LLRs
     in -16..15. The result lists every frame that took a buffer (closed or
     aborted), the fill_start, col, close and abort transactions in cycle
-    order, the events and the counters.
+    order, the events and the counters. A frame that the release spacing
+    rule drops keeps its close transaction, marked dropped, and is listed
+    with outcome spaced. guard=False leaves the rule to the caller.
     """
-    return _Receiver(llr_trace, lift, hunt_threshold).run()
+    return _Receiver(llr_trace, lift, hunt_threshold, guard).run()
 
 
-def predict(llr_trace, lift, hunt_threshold=6, early_stop=True):
+def predict(llr_trace, lift, hunt_threshold=6, early_stop=True, guard=True):
     """Every closed frame, decoded, in stamp order.
 
     Fill frames are listed with fill set and delivered clear, because they
     are decoded and checked but leave no beat on m_info. A frame is marked
     unconfirmed when its control word did not confirm its expected rate.
+    Frames that the release spacing rule drops are left out.
     """
     from nyk import code, decoder
 
     table = code.CodeTable(lift=lift)
     result = []
-    for frame in frames(llr_trace, lift, hunt_threshold).closed():
+    for frame in frames(llr_trace, lift, hunt_threshold, guard=guard).closed():
         e = frame.rate
         llr = frame.columns.reshape(-1).astype(np.int64)
         decoded = decoder.decode_fixed(table, llr, e, early_stop=early_stop, max_iterations=8)
