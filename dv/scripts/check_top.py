@@ -329,6 +329,14 @@ def check_receive(run, segment, report, summary):
         1 for e in transactions.events if e["kind"] == "lock_lost")
     summary["dropped"] = summary.get("dropped", 0) + sum(
         1 for e in transactions.events if e["kind"] == "frame_dropped")
+    spaced = transactions.spaced()
+    summary["spaced"] = summary.get("spaced", 0) + len(spaced)
+    for frame in spaced:
+        report.note(f"seg {segment}: frame with stamp {frame.stamp} at rate {frame.rate} is "
+                    "dropped by the release spacing rule")
+    for stamp in transactions.undecided:
+        report.fail(f"seg {segment}: frame with stamp {stamp} closes near the release of the "
+                    "frame before it, so the scenario cannot say whether it is dropped")
     return predicted, got, transactions
 
 
@@ -623,7 +631,7 @@ def decode_records(run, segment, report):
     return frames, events
 
 
-def check_decode_slack(run, segment, predicted, report, summary):
+def check_decode_slack(run, segment, predicted, transactions, report, summary):
     """Every decoded frame's decode_done against its deadline and the schedule model's slack."""
     import schedule
 
@@ -636,6 +644,21 @@ def check_decode_slack(run, segment, predicted, report, summary):
     last = last_global - run["segments"][segment]
     frames, events = decode_records(run, segment, report)
     model_by_stamp = {p["stamp"]: p for p in predicted}
+
+    # FRAMES DROPPED AT THEIR CLOSE
+    spaced = {f.stamp for f in transactions.spaced()}
+    drops = [cycle for cycle, _ in events["dropped"]]
+    for frame in [f for f in frames if f["stamp"] in spaced]:
+        frames.remove(frame)
+        if frame["start"] is not None:
+            report.fail(f"seg {segment}: frame with stamp {frame['stamp']} enters DECODE, the "
+                        "release spacing rule drops it")
+        near = [cycle for cycle in drops if frame["close"] <= cycle <= frame["close"] + 2]
+        if near:
+            drops.remove(near[0])
+        else:
+            report.fail(f"seg {segment}: frame with stamp {frame['stamp']} closed at "
+                        f"{frame['close']} without a frame drop")
 
     # FRAMES AGAINST THE RECEIVE MODEL
     for frame in frames:
@@ -656,7 +679,7 @@ def check_decode_slack(run, segment, predicted, report, summary):
     for want in predicted:
         if want["stamp"] + CLOSE_LIMIT + 64 < last and want["stamp"] not in closed:
             report.fail(f"seg {segment}: model frame with stamp {want['stamp']} never closed")
-    for cycle, _ in events["dropped"]:
+    for cycle in drops:
         report.fail(f"seg {segment}: frame dropped at {cycle}")
     for frame in frames:
         if frame["done"] is None:
@@ -778,7 +801,7 @@ def counter_events(run, segment, transactions, predicted, line_frames, info_out)
     lift = run["lift"]
     events = {name: [] for name in COUNTERS.values()}
     for item in transactions.transactions:
-        if item["kind"] == "close":
+        if item["kind"] == "close" and not item.get("dropped"):
             events["frames_received"].append((item["cycle"], 1))
             if item["fill"]:
                 events["fill_frames_in"].append((item["cycle"], 1))
@@ -988,7 +1011,7 @@ def main():
         check_irq(run, segment, transactions, events, report, summary)
         check_latency(run, segment, predicted, info_out, report, summary)
         if run["case"].get("schedule_slack"):
-            check_decode_slack(run, segment, predicted, report, summary)
+            check_decode_slack(run, segment, predicted, transactions, report, summary)
         est_check.check_estimator(run, segment, segment_span(run, segment)[0], transactions,
                                   line_frames, report, summary)
         loop_check.check_follow(run, segment, line_frames, info_out, transactions, report,

@@ -133,8 +133,11 @@ def beat_histograms(cycles, llr, lane_class):
 
 # WINDOWS
 def close_points(transactions):
-    """Cycle of the beat that decides each closed frame's length, in order."""
-    return sorted(frame.decided_cycle for frame in transactions.closed())
+    """Cycle of the beat that decides each closed frame's length, in order.
+
+    Sync closes a frame that the release spacing rule drops like any other.
+    """
+    return sorted(frame.decided_cycle for frame in transactions.ends())
 
 
 def lock_periods(events, delay):

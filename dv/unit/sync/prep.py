@@ -439,7 +439,8 @@ def main():
     with open(os.path.join(args.out, "params.txt"), "w") as handle:
         handle.write(f"{cycles} {threshold}\n")
 
-    result = receiver.frames(trace, args.lift, threshold)
+    # The release spacing rule belongs to the buffers, so sync closes every frame
+    result = receiver.frames(trace, args.lift, threshold, guard=False)
     stream = receiver._Stream(trace, args.lift, threshold) if line.check_second else None
     expected = {
         "lift": args.lift,
