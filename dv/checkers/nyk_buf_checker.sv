@@ -257,6 +257,22 @@ module nyk_buf_checker #(
     else $error("buffer %0d not FREE after its release time", b);
   end
 
+  // SPACING OF KEPT FRAMES
+  logic [TIME_W-1:0] close_release;
+  logic              kept_apart_ok;
+
+  always_comb begin
+    close_release = close_stamp + LATENCY_BASE + LATENCY_STEP * TIME_W'(close_rate);
+    kept_apart_ok = 1'b1;
+    for (int x = 0; x < BUFFERS; x++) begin
+      if (closed_mask[x] && $signed(close_release - release_time[x]) < 200) kept_apart_ok = 1'b0;
+    end
+  end
+
+  kept_apart :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) |enter_decode |-> kept_apart_ok)
+  else $error("frame kept with its release time less than 200 cycles after a held frame");
+
   // NOTHING ACCEPTED IN RESET
   quiet_in_reset :
   assert property (@(posedge clk)
