@@ -58,12 +58,12 @@ Proofs
      - ``nyk_buf``
      - smtbmc k-induction
      - Proved, induction depth 4
-     - 24 s
+     - 23 s
    * - ``buf_release.sby``
      - ``nyk_buf``
      - smtbmc k-induction
      - Proved, induction depth 3
-     - 9 s
+     - 11 s
    * - ``dec_scoreboard.sby``
      - ``nyk_dec_issue`` with ``nyk_dec_frame``
      - smtbmc k-induction
@@ -200,16 +200,21 @@ adds the frame timing:
 
 * a closing frame's release time lies 202 to 1296 cycles ahead of
   ``time_now``,
-* its release time is 200 to 1296 cycles after that of the frame closed
-  before it, while that frame is still held,
+* its release time is at most 1296 cycles after that of the frame kept
+  before it, while that frame is still held. It can also be less than 200
+  cycles after it or earlier, which the spacing guard has to catch.
 * the check engine's ``check_done`` arrives before the release slot.
 
 The wrapper numbers the closes and the releases. It proves that every
 release (``release_fire``, the cycle before ``release_start``) is of the
 oldest closed frame not yet released, that no frame is released twice, that
 no buffer is freed before its frame was released, that two releases never
-fire in one cycle, that an abort never frees a closed frame, and that
-``ev_frame_dropped`` follows only a ``fill_start`` that found no FREE buffer.
+fire in one cycle and that an abort never frees a closed frame. For the
+spacing guard it proves that a close enters DECODE exactly when its release
+time is 200 to 1296 cycles after that of the last kept frame still held, or
+when no kept frame is held. ``ev_frame_dropped`` is high exactly one cycle
+after a ``fill_start`` that found no FREE buffer and two cycles after a close
+that the guard dropped, and those two causes never fall due in the same cycle.
 It also proves that a frame in DECODE or WAIT moves to CHECK exactly at its
 check slot R - 170, and that a checked frame is released exactly at its
 release slot (``release_start`` at R - (3Z/8 - 1) - 8). The 16-bit timebase is
@@ -226,7 +231,7 @@ specification's numbers rather than the RTL's constants. The timing
 assumptions of ``buf_order`` are restated in terms of this R:
 
 * a frame closes 202 to 1296 cycles before its R,
-* its R is 200 to 1296 cycles after that of every frame still held,
+* its R is at most 1296 cycles after that of every frame still held,
 * a frame still in CHECK at R - 20 gets its ``check_done`` in that cycle,
   the last one before its release slot at Z = 32.
 
@@ -239,9 +244,14 @@ With the assumptions of ``buf_ownership`` it proves for every closed frame:
   ``check_rate``, and at no other time,
 * ``release_start`` names the buffer at R - (3Z/8 - 1) - 8, which is R - 19
   at Z = 32, with the frame's rate and fill flag, and at no other time,
-* the buffer is FREE in the cycle after R.
+* the buffer is FREE in the cycle after R,
+* a close that enters DECODE has its R 200 to 1296 cycles after that of
+  every frame still held.
 
-``close_rate`` is free, so rates above 8 are covered by the same formula.
+The last property rests on the guard comparing with the last kept frame
+only. The strengthening assertions tie the guard's registers to the wrapper's
+R of that frame and prove that every other held frame is 200 to 1296 cycles
+older. ``close_rate`` is free, so rates above 8 are covered by the same formula.
 
 Decoder issue
 ~~~~~~~~~~~~~
@@ -346,7 +356,9 @@ Every proof was run against a planted fault in a copy of the RTL under
    * - ``buf_order``
      - a RELEASE buffer that is never freed, and a RELEASE buffer freed at
        its release slot (the induction fails on the assertion that a freed
-       buffer was released)
+       buffer was released). With the spacing guard off, the base case
+       fails at step 3 on the spacing of kept frames and on the close that
+       should have been dropped.
    * - ``buf_release``
      - L(e) from the rate stored for the buffer's previous frame instead of
        ``close_rate``, an L(e) step of 16 instead of 32, a release time one
@@ -355,7 +367,8 @@ Every proof was run against a planted fault in a copy of the RTL under
        ``decode_deadline`` at the check slot. The first three leave the
        induction undecided, and a 6-step BMC run finds each at step 3. The
        two slot faults fail at step 1, and the last two leave the induction
-       undecided.
+       undecided. With the spacing guard off, the induction fails on the
+       spacing of kept frames and a 6-step BMC run finds it at step 3.
    * - ``dec_scoreboard``
      - the bank B column left out of the hazard, and the lane choice ignoring
        ``frame_busy``
@@ -417,11 +430,12 @@ The concurrent SVA that match the proofs are:
        ``out_read_owner`` (``nyk_buf_checker``), ``slots_apart``
        (``nyk_dec_checker``)
    * - ``buf_order``
-     - ``leaves_in_order``, ``release_time_check``, ``free_after_release``
-       (``nyk_buf_checker``)
+     - ``leaves_in_order``, ``release_time_check``, ``free_after_release``,
+       ``kept_apart`` (``nyk_buf_checker``)
    * - ``buf_release``
      - ``deadline_time``, ``deadline_given``, ``check_time``,
-       ``release_time_check``, ``free_after_release`` (``nyk_buf_checker``)
+       ``release_time_check``, ``free_after_release``, ``kept_apart``
+       (``nyk_buf_checker``)
    * - ``dec_scoreboard``
      - ``read_after_write_a``, ``read_after_write_b``, ``lanes_apart``,
        ``one_lane_a_frame`` (``nyk_dec_checker``)

@@ -219,9 +219,10 @@ module nyk_buf_formal #(
 
 `ifdef RELEASE_ORDER
   // TIMING ASSUMPTIONS
-  // A closed frame's release time lies ahead of its close, and the release
-  // times of frames held together are at least 200 cycles apart in close
-  // order. The check engine is done before the release slot.
+  // A closing frame's release time lies ahead of its close and at most 1296
+  // cycles after that of the frame kept before it, while that frame is held.
+  // It may come earlier, which the spacing guard must catch. The check engine
+  // is done before the release slot.
   localparam TIME_W = `NYK_TIME_W;
   localparam [TIME_W-1:0] DEADLINE_AHEAD = `NYK_DEADLINE_LEAD + 1;
   localparam [TIME_W-1:0] CHECK_AHEAD = `NYK_CHECK_LEAD + 1;
@@ -236,6 +237,10 @@ module nyk_buf_formal #(
   reg  [TIME_W-1:0] youngest_time;
   reg               youngest_live;
   wire [TIME_W-1:0] gap_to_youngest = dut.close_release_time - youngest_time;
+  wire              closing = !rst && close_valid && dut.fill_mask[close_buffer] &&
+                              !(abort_valid && abort_buffer == close_buffer);
+  wire              too_soon = youngest_live && $signed(gap_to_youngest) < $signed({1'b0, RELEASE_GAP});
+  reg  [BUFFERS-1:0] youngest_mask;
 
   always @(*) begin
     for (b = 0; b < BUFFERS; b = b + 1) ahead[b] = dut.release_time_reg[b*TIME_W+:TIME_W] - now;
@@ -257,10 +262,12 @@ module nyk_buf_formal #(
     end
     youngest_live = 1'b0;
     youngest_time = {TIME_W{1'b0}};
+    youngest_mask = {BUFFERS{1'b0}};
     for (b = 0; b < BUFFERS; b = b + 1) begin
       if (closed_mask[b] && sequence_of[b] == close_count - 3'd1) begin
         youngest_live = 1'b1;
         youngest_time = dut.release_time_reg[b*TIME_W+:TIME_W];
+        youngest_mask[b] = 1'b1;
       end
     end
   end
@@ -285,9 +292,9 @@ module nyk_buf_formal #(
 
   always @(*) begin
     if (!rst) begin
-      if (|dut.enter_decode) begin
+      if (closing) begin
         assume (new_ahead >= MIN_AHEAD && new_ahead <= MAX_AHEAD);
-        if (youngest_live) assume (gap_to_youngest >= RELEASE_GAP && gap_to_youngest <= MAX_AHEAD);
+        if (youngest_live) assume ($signed(gap_to_youngest) <= $signed({1'b0, MAX_AHEAD}));
       end
       for (b = 0; b < BUFFERS; b = b + 1) begin
         assume (!(dut.check_mask[b] && dut.release_match[b] && !dut.checked_hit[b]));
@@ -297,9 +304,16 @@ module nyk_buf_formal #(
 
   // ORDER AND EXACTLY ONCE
   // A closed frame is released once, in close order, before its buffer is
-  // freed. Only a start that found no buffer counts as dropped.
-  reg dropped_last;
-  always @(posedge clk) dropped_last <= !rst && fill_start && !dut.any_free;
+  // freed. A start that found no buffer counts as dropped in the next cycle,
+  // and a close that came too soon in the cycle after that.
+  reg start_dropped_last;
+  reg close_dropped_last;
+  reg close_dropped_before;
+  always @(posedge clk) begin
+    start_dropped_last   <= !rst && fill_start && !dut.any_free;
+    close_dropped_last   <= closing && too_soon;
+    close_dropped_before <= !rst && close_dropped_last;
+  end
 
   always @(*) begin
     if (!rst) begin
@@ -311,7 +325,15 @@ module nyk_buf_formal #(
           if (b != c) assert (!(dut.release_fire[b] && dut.release_fire[c]));
         end
       end
-      if (dut.ev_frame_dropped_reg) assert (dropped_last);
+      assert (dut.ev_frame_dropped_reg == (start_dropped_last || close_dropped_before));
+      assert (!(start_dropped_last && close_dropped_before));
+
+      // SPACING OF KEPT FRAMES
+      if (closing) begin
+        assert (|dut.enter_decode == !too_soon);
+        if (|dut.enter_decode && youngest_live)
+          assert (gap_to_youngest >= RELEASE_GAP && gap_to_youngest <= MAX_AHEAD);
+      end
 
       // A frame reaches its check slot at R - 170 and its release at R - RELEASE_LEAD
       for (b = 0; b < BUFFERS; b = b + 1) begin
@@ -329,6 +351,9 @@ module nyk_buf_formal #(
       assert (dut.check_probe_reg - now == CHECK_AHEAD);
       assert (dut.release_probe_reg - now == RELEASE_AHEAD);
       assert (close_count - release_count <= 3'd4);
+      assert (dut.kept_buffer_reg == youngest_mask);
+      if (youngest_live) assert (dut.kept_release_reg == youngest_time);
+      assert (dut.close_drop_last_reg == close_dropped_last);
       assert (waiting_count == close_count - release_count);
       for (b = 0; b < BUFFERS; b = b + 1) begin
         if (closed_mask[b]) begin
@@ -399,15 +424,20 @@ module nyk_buf_formal #(
   end
 
   // TIMING ASSUMPTIONS
-  // A frame closes 202 to 1296 cycles before its release time, and release
-  // times of frames held together are 200 to 1296 cycles apart in close
-  // order. The check engine is done before the release slot.
+  // A frame closes 202 to 1296 cycles before its release time, which is at
+  // most 1296 cycles after that of any frame still held and may be earlier.
+  // The check engine is done before the release slot.
   wire [15:0] close_lead = close_due - time_now;
+  reg  [ 1:0] kept_id;
+  always @(*) begin
+    kept_id = 2'd0;
+    for (b = 0; b < BUFFERS; b = b + 1) if (dut.kept_buffer_reg[b]) kept_id = b[1:0];
+  end
   always @(*) begin
     if (closing) begin
       assume (close_lead >= NEAREST && close_lead <= FARTHEST);
       for (b = 0; b < BUFFERS; b = b + 1) begin
-        if (closed_mask[b]) assume (close_due - due[b] >= SPACING && close_due - due[b] <= FARTHEST);
+        if (closed_mask[b]) assume ($signed(close_due - due[b]) <= $signed(FARTHEST));
       end
     end
     for (b = 0; b < BUFFERS; b = b + 1) begin
@@ -421,6 +451,17 @@ module nyk_buf_formal #(
     if (!rst) begin
       for (b = 0; b < BUFFERS; b = b + 1) begin
         if (closed_mask[b]) assert (dut.release_time_reg[b*16+:16] == due[b]);
+      end
+    end
+  end
+
+  // SPACING OF KEPT FRAMES
+  // A close that enters DECODE has its R 200 to 1296 cycles after that of
+  // every frame still held.
+  always @(*) begin
+    if (closing && dut.enter_decode[close_buffer]) begin
+      for (b = 0; b < BUFFERS; b = b + 1) begin
+        if (closed_mask[b]) assert (close_due - due[b] >= SPACING && close_due - due[b] <= FARTHEST);
       end
     end
   end
@@ -480,7 +521,13 @@ module nyk_buf_formal #(
         for (c = 0; c < BUFFERS; c = c + 1) begin
           if (b != c && closed_mask[b] && closed_mask[c]) assert (due[b] - due[c] >= SPACING);
         end
+        if (closed_mask[b] && !dut.kept_buffer_reg[b]) begin
+          assert (|(dut.kept_buffer_reg & closed_mask));
+          assert (dut.kept_release_reg - due[b] >= SPACING && dut.kept_release_reg - due[b] <= FARTHEST);
+        end
       end
+      assert ((dut.kept_buffer_reg & (dut.kept_buffer_reg - 4'd1)) == 4'd0);
+      if (|dut.kept_buffer_reg) assert (|(dut.kept_buffer_reg & closed_mask) && dut.kept_release_reg == due[kept_id]);
     end
   end
 `endif
