@@ -162,6 +162,9 @@ module nyk_buf_miter #(
       assert (gold.slot_reg == gate.slot_reg);
       assert (gold.age_reg == gate.age_reg);
       assert (gold.slot_busy_reg == gate.slot_busy_reg);
+      assert (gold.kept_release_reg == gate.kept_release_reg);
+      assert (gold.kept_buffer_reg == gate.kept_buffer_reg);
+      assert (gold.close_drop_last_reg == gate.close_drop_last_reg);
       assert (gold.u_read.dec_select_reg == gate.u_read.dec_select_reg);
       assert (gold.u_read.chk_select_reg == gate.u_read.chk_select_reg);
       assert (gold.u_read.out_select_a_reg == gate.u_read.out_select_a_reg);
