@@ -124,7 +124,13 @@ Results
 -------
 
 These are the figures of the last ``make pnr`` of each unit, which for
-``nyk_sync`` is a later run than for the others. Cells exclude fill and tap
+``nyk_sync`` and ``nyk_buf`` is a later run than for the others.
+
+The ``nyk_buf`` row is a run on the RTL with the release spacing guard. Its
+worst setup path at ``WC`` now runs from ``close_stamp`` through the guard to
+the buffer states. The same settings on the RTL before the guard gave
++431.3 ps on the output column read, and with the gap written as an adder
+and a subtractor the close path came to +58.8 ps. Cells exclude fill and tap
 cells and include buffers, the clock tree and the register files. Area is
 that of these cells, macros included.
 
@@ -168,16 +174,16 @@ that of these cells, macros included.
      - 113 s
      - pass
    * - ``nyk_buf``
-     - +431.3
-     - +59.2
-     - +739.4
-     - +8.6
-     - 47,201
-     - 10,623
-     - 29,636
-     - 50,497 of 50,497
+     - +320.5
+     - +50.7
+     - +782.2
+     - +8.4
+     - 47,132
+     - 10,596
+     - 29,720
+     - 50,433 of 50,433
      - 0
-     - 112 s
+     - 183 s
      - pass
    * - ``nyk_dec``
      - +186.6
@@ -236,7 +242,7 @@ Runs
 
 Each unit was laid out twice while the settings were tuned, and once more
 with the same settings on the final RTL, which is the run above for every
-unit but ``nyk_sync``. The first run had the port delays counted from the
+unit but ``nyk_sync`` and ``nyk_buf``. The first run had the port delays counted from the
 ideal clock edge, hold repaired with no margin and ``nyk_buf`` at 45%
 utilization:
 
@@ -336,7 +342,8 @@ Equivalence
 ``make equivalence`` proves one routed unit (``nyk_out`` by default,
 ``EQUIV_UNIT`` for another) equivalent to its RTL, with the register files
 compared at their pins. The routed netlists of all seven units passed, and
-so did that of the fourth ``nyk_sync`` run.
+so did that of the fourth ``nyk_sync`` run and that of ``nyk_buf`` with the
+spacing guard.
 
 What is left out
 ----------------
