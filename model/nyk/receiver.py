@@ -97,6 +97,8 @@ class ReleaseGuard:
         self.undecided = []
 
     def keeps(self, frame):
+        # Whole cycles stand in for the buffers' 16-bit times, because a held
+        # frame leaves within L(8) of the next close.
         release = frame.stamp + latency(frame.rate)
         if self.release is not None and release - self.release < RELEASE_SPACING:
             if frame.latest_cycle + CLOSE_REACH < self.release:
