@@ -309,6 +309,47 @@ README carries it.
      - The decoder never gives write control for a frame in the cycle of its
        ``decode_done``. The buffer proofs assume it and the decoder checker
        asserts it.
-     - ``make formal`` (``buf_ownership``, ``buf_order``), the
-       ``write_lane0_before_done`` and ``write_lane1_before_done``
-       assertions in every run
+     - ``make formal`` (``buf_ownership``, ``buf_order``, and on the
+       decoder side ``dec_lanes``), the ``write_lane0_before_done`` and
+       ``write_lane1_before_done`` assertions in every run
+   * - CR-13
+     - Below full size a receiver that has lost the rate (four lost
+       announcements, then a spoilt alignment word) closes two locked frames
+       N(0) = 64 beats apart. Their check slots and output windows overlap,
+       both leave with the same information beats and the second reports 4
+       iterations. A long random run at Z = 32 found it.
+     - high
+     - Release times of kept frames must be at least 200 cycles apart.
+       ``nyk_buf`` drops a close released less than 200 cycles after the
+       last kept frame and counts it in FRAMES_DROPPED. The model has the
+       same rule.
+     - ``release_misaligned_close``, ``release_spaced_fill``,
+       ``release_spaced_z64``, ``model_spacing``, ``make formal``
+       (``buf_order``, ``buf_release`` prove the spacing of kept frames),
+       ``kept_apart`` in every run
+   * - CR-14
+     - An information slot was freed 4 cycles before the last cycle of its
+       frame, so ``s_info_tready`` rose 4 cycles before the specification
+       allows.
+     - low
+     - The line frees the slot in the frame's last cycle, at every Z.
+     - ``release_info_ready_z256``, ``release_info_input``,
+       ``release_info_input_z256``
+   * - CR-15
+     - After layout at LIFT = 32 ``nyk_sync`` missed hold at the fast
+       corner by 5.3 ps, because its shift lines needed more hold buffers
+       than the repair may insert.
+     - medium
+     - The delays of more than one cycle in ``nyk_sync`` are rings written
+       in place, which needs a fifth of the hold padding.
+     - ``make pnr``, ``make equivalence`` (``nyk_sync``), every ``sync_``
+       unit test and top-level test
+   * - CR-16
+     - The specification gave no delay from the header that completes a
+       peer request to its use by our transmitter, so the loop check allowed
+       a 256-cycle window.
+     - low
+     - The request is in force within 16 cycles of its acceptance. The
+       check predicts every frame decision of our transmitter exactly.
+     - ``top_loop_request_edge``, ``top_loop_request_toggle`` and every
+       top-level test through the policy check
