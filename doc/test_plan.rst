@@ -49,13 +49,17 @@ Checks in the simulation:
 * No unknown value on the outputs after reset. Verilator is two-state, so
   this check only bites in a four-state simulator. The random initial state
   stands in for it in Verilator.
-* AXI4-Lite responses are held until taken. ``m_info`` frames are unbroken,
-  24Z/64 beats long, with one ``tuser`` per frame.
+* AXI4-Lite responses are held until taken, and no response comes for an
+  access that a reset cut. ``m_info`` frames are unbroken, 24Z/64 beats
+  long, with one ``tuser`` per frame.
 * Every enabled read and write address of the RAM wrapper is below its
   depth (``nyk_ram_checker``, bound in every top-level and unit run).
 * The bound unit checkers (ownership, scoreboard, slots, handshakes, the
   abort of a losing copy before the next frame's start, every write landed
-  by its frame's ``decode_done``) run in every test.
+  by its frame's ``decode_done``, ``decode_done`` at most 29 cycles after
+  the deadline, kept frames released at least 200 cycles apart
+  (``kept_apart``), both information slots sending for at most 3 cycles at
+  once (``a_sending_overlap``)) run in every test.
 * Watchdogs fail the run when ``m_code_valid`` does not rise within 64 cycles
   of reset or stays low for a frame period, when ``s_info`` is refused for
   three frame periods, when an AXI4-Lite access is not answered within 256
@@ -70,7 +74,9 @@ Checks on the traces (``dv/scripts/check_top.py``):
   iterations, uncorrectable flag) equal to the prediction. No other frame may
   appear. A frame the model finds correctable must also carry exactly the
   data that was sent, and a zero or saturated frame that is delivered must
-  be flagged.
+  be flagged. A close that the model drops by the release spacing rule must
+  raise a frame drop within 2 cycles and never enter DECODE (the model's own
+  rule is tested by ``model_spacing``).
 * Latency. The release latency of every delivered frame is reported by
   rate and must equal L(e).
 * Stopped frames. Below Z = 256 every locked frame is closed only when the
@@ -107,9 +113,14 @@ Checks on the traces (``dv/scripts/check_top.py``):
   and the rate never changes otherwise. A frame outside a countdown
   announces the target when it differs from the current rate. The target
   comes from CONFIG writes (forced mode) and from the peer requests that the
-  model accepts (follow mode), with 256 cycles allowed from a change to the
-  first frame that must act on it. REQUEST is 8 while the model's receiver
-  is out of lock.
+  model accepts (follow mode). Each frame outside a countdown must announce
+  exactly the target in force 4 cycles before its first beat. A CONFIG write
+  acts from the cycle after its effect cycle. A peer request is in force no
+  earlier than the LLR that completes it in the model and no later than 16
+  cycles after it, and STATUS reads (taken as showing cycle t - 1 to t + 1
+  of a read accepted in t) bound it more tightly. A decision inside a
+  change's bounds may take either value. REQUEST is 8 while the model's
+  receiver is out of lock, with 256 cycles allowed around lock changes.
 * Registers. A scenario can snapshot the counters and read them all. Each
   value must lie between the count of its events (from the model, the
   ``m_info`` and ``m_code`` traces and the framing rules) that surely came
@@ -347,9 +358,98 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
        reset while it hunts
      - The rates return to 8 and delivery resumes
      - CR-11
+   * - ``fw_reset_axi``
+     - Resets that cut an AXI4-Lite access at every phase (read address
+       taken, read response due or held, write address only, write data
+       only, write taken, write response due or held, a write and a read
+       both held, valids raised in the first reset cycle), lengths 1 to 6,
+       registers changed before each
+     - No response for a cut access, no valid in the first cycle after
+       reset, a transfer on every port in that cycle, every register at its
+       reset value and STATUS exact after it, first frame a fill frame at
+       rate 8
+     - 
+   * - ``top_reset_minfo``
+     - Resets in the cycle of the ``m_info`` tlast beat and of the beat
+       before it, and one with frames in decode
+     - No partial frame after reset, counters exact across the resets
+       through snapshot chains, every predicted frame delivered
+     - 
+   * - ``top_reset_follow``
+     - Forced rate 2, then a reset, further resets during our countdown and
+       during two far-end countdowns (8 to 3, 3 to 7)
+     - CONFIG, TX_RATE and PEER_REQUEST back at their defaults, our
+       transmitter follows requests 5 and 1 after the resets, relock and
+       delivery through the far end's rate change
+     - 
+   * - ``top_reset_loop``
+     - Follow mode in both directions with two resets of our block
+     - The far end's accepted requests across the resets (it falls back to
+       8), every far-end frame after lock delivered on time
+     - 
+   * - ``top_loop_request_toggle``
+     - Far-end REQUEST changing every frame, in pairs and in a three-frame
+       cycle, with one run completed across a failed control word
+     - Exactly one request accepted, our rate held at 8 and then changed
+       once to 3, every decision exact
+     - CR-16
+   * - ``top_loop_request_edge``
+     - Peer at 6/7 with its headers placed so that 17 completing LLRs land
+       from 40 cycles before to 24 cycles after our frame decision, STATUS
+       read every 5 cycles
+     - Every change bounded to within 8 cycles, every frame announcing the
+       target its decision saw
+     - CR-16
+   * - ``release_info_input``, ``release_info_input_z256``
+     - Source offering nearly every cycle, idle windows, framing errors
+     - ``s_info_tready`` never low with a free slot, every frame sent at
+       t + 200 or later
+     - 
+   * - ``release_info_ready_z256``
+     - The same traffic at LIFT = 256
+     - ``s_info_tready`` low while both slots are full and rising exactly 2
+       cycles after the last cycle of the frame that frees a slot
+     - CR-14
+   * - ``release_stopped``
+     - EARLY_STOP off below full size
+     - FRAMES_STOPPED through the counter chain, FRAME_STOPPED through the
+       interrupt model
+     - 
+   * - ``release_axi_address``
+     - Accesses with address bits 1:0 set and ``prot`` = 7
+     - Register model, forced policy and counters as for aligned addresses
+     - 
+   * - ``release_frame_dropped``
+     - Peer frames 300 cycles apart, against the input rule, without the
+       bound checkers
+     - Frames dropped exactly where the buffer rule says, FRAMES_DROPPED and
+       FRAME_DROPPED, the other frames bit-exact
+     - 
+   * - ``release_misaligned_close``
+     - Peer from rate 0 to 8 with four lost announcements and a spoilt
+       alignment word, so that the receiver closes two frames 64 cycles
+       apart
+     - The first delivered with eight iterations, the second dropped and
+       counted (FRAMES_DROPPED, FRAME_DROPPED, not FRAMES_RECEIVED), never
+       in DECODE
+     - CR-13
+   * - ``release_spaced_fill``, ``release_spaced_z64``
+     - The same with both closes fill frames, and a fill frame at rate 2
+       released 192 cycles after a kept frame at LIFT = 64
+     - The second close dropped and counted, FILL_FRAMES_IN counting only
+       the kept frame
+     - CR-13
+   * - ``release_random_z32``, ``release_random_z64``,
+       ``release_random_z128``, ``release_random_z256``
+     - Random rates, requests, fill, SNR, header faults, source gaps and
+       errors, counter snapshots and interrupts from
+       ``dv/scripts/random_case.py``, the first top-level runs at LIFT = 64
+       and 128
+     - Every common check and the ``s_info_tready`` check
+     - 
    * - ``top_second_*``, ``fw_second_*``
      - The cases named, in the second simulator from an unknown or random
-       start state
+       start state, including every loop, idle and reset case
      - Every control output known after reset, and the checks above
      - 
 
@@ -453,8 +553,10 @@ at least once.
 Not covered here
 ----------------
 
-Counter saturation needs 2^32 events and is left to reading the RTL. A reset
-while an AXI4-Lite access is in flight and follow mode across a reset of our
-block are not driven. Our transmitter's reaction to a new peer request is
-checked within a 256-cycle window, because the specification gives no
-latency for it. The loop tests run in Verilator only.
+Counter saturation (2^32 events) and the register block's reset rules with a
+reset in any cycle are proved (``csr_counter``, ``csr_reset`` in
+``doc/formal.rst``) rather than driven. The release spacing rule is driven
+only through a receiver that has lost the rate at LIFT = 32 and 64, and no
+test closes a frame near the held frame's release time, which the checks
+treat as undecidable. The far end's rate loop is modelled by the testbench,
+not by a second instance of the block.
