@@ -3,7 +3,7 @@ Layout
 
 We place and route the reduced-size design (``LIFT`` = 32,
 ``rtl/nyk_fec_z32.f``) on ASAP7 at 600 MHz with ``make pnr``. Synthesis of
-the whole top at that size gives 163,353 cells, 94 of them register files,
+the whole top at that size gives 170,966 cells, 94 of them register files,
 which is far above the 40,000 cells that we lay out as one block. Each of the
 seven units of the top is therefore laid out as a block of its own, from the
 same settings and constraints:
@@ -15,25 +15,25 @@ same settings and constraints:
      - Cells after synthesis
      - Register files
    * - ``nyk_enc``
-     - 11,143
+     - 13,240
      - 0
    * - ``nyk_sync``
      - 18,789
      - 0
    * - ``nyk_buf``
-     - 27,049
+     - 27,057
      - 48
    * - ``nyk_dec``
-     - 85,049
+     - 85,944
      - 46
    * - ``nyk_est``
-     - 16,378
+     - 15,827
      - 0
    * - ``nyk_out``
-     - 3,480
+     - 3,526
      - 0
    * - ``nyk_csr``
-     - 5,526
+     - 5,622
      - 0
 
 Each unit is timed against the port budgets below. The paths between units
@@ -240,16 +240,16 @@ that of these cells, macros included.
      - 32 s
      - pass
    * - ``nyk_fec`` (whole top)
-     - +149.1
-     - +36.7
-     - +606.5
-     - +6.7
-     - 254,181
-     - 43,686
-     - 121,784
-     - 262,493 of 262,493
+     - +110.5
+     - +31.0
+     - +615.2
+     - +14.4
+     - 253,973
+     - 43,666
+     - 121,934
+     - 262,296 of 262,296
      - 0
-     - 307 s
+     - 440 s
      - pass
 
 Layout times are on 3 cores, with synthesis (under a minute a unit) before
@@ -302,14 +302,14 @@ insertion delay (the median clock latency of its registers):
      - Insertion delay WC (ps)
      - Insertion delay BC (ps)
    * - ``nyk_enc``
-     - 136.7
-     - 79.9
+     - 134.9
+     - 79.7
    * - ``nyk_sync``
      - 137.7
      - 83.9
    * - ``nyk_buf``
-     - 248.4
-     - 145.1
+     - 302.2
+     - 173.5
    * - ``nyk_dec``
      - 310.1
      - 179.8
@@ -341,8 +341,8 @@ results above the check passes:
      - Units
    * - ``WC``
      - setup
-     - +308.2
-     - ``decode_active[3]``
+     - +260.4
+     - ``decode_active[2]``
      - ``nyk_buf`` to ``nyk_dec``
    * - ``WC``
      - hold
@@ -351,8 +351,8 @@ results above the check passes:
      - ``nyk_dec`` to ``nyk_csr``
    * - ``BC``
      - setup
-     - +981.0
-     - ``decode_active[3]``
+     - +964.0
+     - ``decode_active[2]``
      - ``nyk_buf`` to ``nyk_dec``
    * - ``BC``
      - hold
@@ -396,8 +396,10 @@ own placement, buffering and hold repair, so this layout is a check that the
 units fit together and that the paths between them close when timed
 together. It is not the deliverable.
 
-We laid it out three times. The first run was on the ``nyk_sync`` with shift
-lines, the others on the current RTL:
+We laid it out four times. The first run was on the ``nyk_sync`` with shift
+lines, the second and third on rings in ``nyk_sync``, and the fourth on the
+RTL of the release, which adds the release spacing guard in ``nyk_buf`` and
+the later slot free in ``nyk_enc``:
 
 .. list-table::
    :header-rows: 1
@@ -406,49 +408,61 @@ lines, the others on the current RTL:
      - First run
      - Second run
      - Third run
+     - Fourth run
    * - ``nyk_sync`` delays
      - shift lines
+     - rings
      - rings
      - rings
    * - Hold repair margin (ps)
      - 10
      - 10
      - 20
+     - 20
    * - Cells / registers after synthesis
      - 166,225 / 38,520
      - 170,609 / 38,341
      - 170,609 / 38,341
+     - 170,966 / 38,364
    * - Setup / hold at ``WC`` (ps)
      - +122.7 / +14.8
      - +166.9 / +33.2
      - +149.1 / +36.7
+     - +110.5 / +31.0
    * - Setup / hold at ``BC`` (ps)
      - +602.8 / +4.7
      - +602.4 / -3.8
      - +606.5 / +6.7
+     - +615.2 / +14.4
    * - Cells / area (um2)
      - 240,256 / 42,325
      - 240,855 / 42,326
      - 254,181 / 43,686
+     - 253,973 / 43,666
    * - Core (um2)
      - 120,637
      - 121,784
      - 121,784
+     - 121,934
    * - Nets routed, DRC
      - 248,570 of 248,570, 0
      - 249,167 of 249,167, 0
      - 262,493 of 262,493, 0
+     - 262,296 of 262,296, 0
    * - Layout time
      - 246 s
      - 268 s
      - 307 s
+     - 440 s
    * - Paths between units, setup ``WC`` / hold ``BC`` (ps)
      - +289.9 / +7.8
      - +260.5 / +8.7
      - +243.7 / +17.7
+     - +190.8 / +17.2
    * - ``syn/check_layout.py``
      - pass
      - hold ``BC`` missed
+     - pass
      - pass
 
 In the second run hold at ``BC`` missed by 3.8 ps inside ``nyk_dec`` (a
@@ -461,7 +475,7 @@ added some 13,000 cells, and the third run passes.
 
 ``make top-paths`` times the worst path from each unit to each other unit in
 the layout with sta (``syn/top_unit_paths.tcl``, about 5 minutes with the
-two corners in parallel). In the third run:
+two corners in parallel). In the fourth run:
 
 .. list-table::
    :header-rows: 1
@@ -475,36 +489,36 @@ two corners in parallel). In the third run:
      - End point
    * - ``WC``
      - setup
-     - +243.7
+     - +190.8
      - ``nyk_buf``
      - ``nyk_dec``
-     - ``check_start_reg``
-     - ``u_check.counted_reg[29]``
+     - ``state_reg[10]``
+     - ``u_issue.issue_q_address[3]``
    * - ``WC``
      - hold
-     - +84.7
-     - ``nyk_csr``
-     - ``nyk_est``
-     - ``lane_class_reg[14]``
-     - ``u_hist.lane_bin_reg[14][4]``
+     - +92.9
+     - ``nyk_buf``
+     - ``nyk_dec``
+     - ``check_rate_reg[3]``
+     - ``u_check.rate_reg[3]``
    * - ``BC``
      - setup
-     - +925.7
-     - ``nyk_sync``
+     - +929.2
      - ``nyk_buf``
-     - ``col_index[5]``
-     - ``waddr_in[2]`` of a register file of ``u_post_b``
+     - ``nyk_dec``
+     - ``state_reg[10]``
+     - ``u_issue.issue_q_address[3]``
    * - ``BC``
      - hold
-     - +17.7
-     - ``nyk_csr``
-     - ``nyk_est``
-     - ``lane_class_reg[14]``
-     - ``u_hist.lane_bin_reg[14][4]``
+     - +17.2
+     - ``nyk_dec``
+     - ``nyk_out``
+     - ``u_check.check_done_buffer[1]``
+     - ``request_buffer_reg[1]``
 
 As in the check from the unit layouts, the worst setup path between units
 runs from ``nyk_buf`` to ``nyk_dec`` at ``WC``. The worst setup path of the
-whole top (+149.1 ps) is not one between units.
+whole top (+110.5 ps) is not one between units.
 
 Runs
 ----
