@@ -354,6 +354,50 @@ has no other reader, so a copy of the flop cannot help. Their receivers are in
 ``nyk_out``, ``nyk_csr`` and ``nyk_buf``, and in the whole design these paths
 have at least the +3 ps of the whole.
 
+Release run
+-----------
+
+The RTL of the release adds rings in place of the shift lines of
+``nyk_sync``, the release spacing guard at the close in ``nyk_buf`` and a
+later slot free in ``nyk_enc``. ``make synth`` on it meets the clock with
+2 ps to spare over the whole design (477,510 cells, 87,592 registers,
+169,542 um2). Its latest path runs in the ``nyk_sync`` hunter, from
+``u_hunter.cw_pointer_reg[2]`` to ``u_hunter.after_cw[11]``, through the read
+of the control-word ring. The worst path of each unit alone is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Path
+   * - ``nyk_enc``
+     - +24.3
+     - ``line.take`` to ``ev_frame_sent``
+   * - ``nyk_sync``
+     - -1.3
+     - ``col_valid`` to its port
+   * - ``nyk_buf``
+     - -7.7
+     - ``u_read.out_post_reg[1016]`` to its port
+   * - ``nyk_dec``
+     - -13.8
+     - ``u_check.check_uncorrectable`` to its port
+   * - ``nyk_est``
+     - +6.0
+     - ``u_frame.step_reg[0]`` to ``u_frame.u_near_variance.difference_reg[15]``
+   * - ``nyk_out``
+     - +5.4
+     - ``rot_shift`` to ``read_shift_reg[0]``
+   * - ``nyk_csr``
+     - +2.5
+     - ``increment_reg[7][0]`` to
+       ``g_counter[7].event_counter.snapshot_value[7]``
+
+As before, the negative unit figures are border flops whose receivers are in
+other units, and across the whole design every path has at least the +2 ps
+of the whole.
+
 What is left out
 ----------------
 
