@@ -18,8 +18,8 @@ Set-up
    * - Item
      - Value
    * - Netlist
-     - ``build/gatelevel/synth/nyk_fec.v``: 166,225 cells, 38,520 of them
-       registers, 34,676 um2, with the seven units kept as modules of their
+     - ``build/gatelevel/synth/nyk_fec.v``: 170,966 cells, 38,364 of them
+       registers, 35,054 um2, with the seven units kept as modules of their
        own
    * - Register files
      - 74 of 32 x 46 and 20 of 64 x 64, simulated by
@@ -51,10 +51,11 @@ is high.
 Results
 -------
 
-Both default cases pass on the netlist, with every trace check and with
-every control output known after reset. The whole target took 36 seconds:
-19 for the synthesis on 2 threads, and 7 and 10 for the two cases,
-compilation included.
+These are the figures of the netlist of the release. Both default cases pass
+on it, with every trace check and with every control output known after
+reset. The whole target took about 90 seconds on a loaded machine: 53 for
+the synthesis on 2 threads, and 18 and 19 for the two cases, compilation
+included.
 
 .. list-table::
    :header-rows: 1
@@ -72,13 +73,14 @@ compilation included.
      - pass, 26 frames delivered, a reset of 5 cycles in traffic
      - 10
 
-Every trace file of both runs is identical to that of the RTL in the same
-simulator from the same start. We also ran the other 15 top-level cases at
-``LIFT`` = 32 on the same netlist in the same way, and all of them passed,
-in 8 to 47 seconds each. Their traces are identical to those of the RTL as
-well. The four other cases without ``z256`` in their names
-(``top_early_behind`` and ``top_rate_e0``, ``e2`` and ``e8``) run at
-``LIFT`` = 256 and do not apply to this netlist.
+We also ran every other top-level case at ``LIFT`` = 32 on the same netlist
+in the same way (``GATE_CASES``), 39 cases in all, among them the reset,
+firmware, loop and release cases. All of them pass. Each case was also run
+on the RTL in the same simulator from the same start, without the bound
+checkers, and every one of the 13 trace files of every case is identical
+between the netlist and the RTL. That comparison was made by hand with
+``cmp`` and is not part of the target. The cases at ``LIFT`` = 256 do not
+apply to this netlist.
 
 To check that the runs can fail, we changed two copies of the netlist by
 hand and ran ``top_smoke_loopback`` on each. Both failed from the first cycle.
