@@ -97,8 +97,9 @@ Proofs
      - Proved, induction depth 10, rates 0 to 8
      - 9 min 17 s
 
-``check_flag`` took 9 min 17 s in one run of ``make formal`` and 7 min 4 s
-on its own, so its time varies with the load. Where k-induction
+``check_flag`` took 9 min 17 s in one run of ``make formal``, 7 min 4 s on
+its own and 12 min 52 s in a CI run alongside the other targets, so its time
+varies with the load. Where k-induction
 is used, the wrapper adds strengthening assertions that tie the wrapper's own
 registers to the unit's registers. These are proved along with the
 properties and are not assumptions.
