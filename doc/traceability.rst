@@ -237,12 +237,14 @@ Receive path
      - every top-level test, ``release_random_*``
      - ``check_receive``
    * - Frame buffers
-     - every locked frame delivered with its own bits and ``tuser``, also
-       when a misaligned receiver closes two frames N(0) beats apart below
-       full size
-     - ``release_misaligned_close``
-     - ``check_receive``, bound ``nyk_buf_checker`` (``out_read_owner``),
-       **fails**: both frames carry the same beats, the second 4 iterations
+     - release times of kept frames at least 200 cycles apart, a close
+       released sooner dropped and counted (FRAMES_DROPPED, not
+       FRAMES_RECEIVED or FILL_FRAMES_IN)
+     - ``release_misaligned_close``, ``release_spaced_fill``,
+       ``release_spaced_z64``, ``model_spacing``
+     - ``check_receive``, ``check_counters``, bound ``nyk_buf_checker``
+       (``kept_apart``, ``out_read_owner``), ``buf_order`` and
+       ``buf_release`` proofs
    * - Frame buffers
      - no drop within the input rules
      - every test with counters or the interrupt model
@@ -377,8 +379,8 @@ Registers, events and counters
        ``check_firmware.counter_steps``
    * - Counters
      - saturation at 0xFFFFFFFF
-     - none
-     - **not measured** (2^32 events)
+     - ``csr_counter`` proof (2^32 events are not driven)
+     - counter model of the proof wrapper
 
 Reset
 -----
@@ -391,8 +393,7 @@ Reset
      - Tests
      - Check
    * - Reset
-     - readies low in reset, valids and ``irq`` low from the first edge
-       with ``rst`` high
+     - readies, valids and ``irq`` low in every cycle with ``rst`` high
      - every top-level test with a reset, ``top_reset``, ``fw_reset_*``
      - ``a_ready_low_in_reset``, ``a_valid_low_in_reset``
    * - Reset
@@ -405,8 +406,11 @@ Reset
      - ``min_first_cycle_ports``
    * - Reset
      - reset during an AXI4-Lite access, follow mode across reset
-     - none
-     - **not measured**
+     - ``fw_reset_axi``, ``top_reset_minfo``, ``top_reset_follow``,
+       ``top_reset_loop`` (each also in the second simulator), ``csr_reset``
+       proof
+     - response monitor for cut accesses, ``check_registers``,
+       ``rates_tx_by_segment``, ``loop_check.check_follow_run``
 
 Design note
 -----------

@@ -20,6 +20,15 @@ the LLRs and asks the far end for a rate through our own frame headers.
  s_axil (AXI4-Lite) --> nyk_csr  (policy, thresholds, counters, irq)
 ```
 
+## Release 1.0
+
+This is release 1.0. It has every feature of the specification
+(`doc/interface.rst`), and no data corruption or hang is known. Every target
+of the specification stands in the results table below with the figure
+measured on the RTL of this release and the make target that measured it.
+What is still open is in the known-issues list at the end, each with its
+reason.
+
 ## Features
 
 - One 600 MHz clock, synchronous reset, Verilog-2005 RTL with the lifting
@@ -36,8 +45,10 @@ the LLRs and asks the far end for a rate through our own frame headers.
   checked against the next alignment word, so that neither a lost
   announcement nor a false CRC pass can cut a frame at the wrong place.
 - Four frame buffers with exclusive ownership, a fixed release time
-  L(e) = 2F(e) + 128 after each frame's last LLR, and a fixed final-check
-  slot for every frame.
+  L(e) = 2F(e) + 128 after each frame's last LLR, a fixed final-check
+  slot for every frame, and a guard that drops a frame released less than
+  200 cycles after the one before it, which only a receiver that has lost
+  the rate below full size can produce.
 - Layered normalized min-sum decoder (factor 0.75, 6-bit messages stored
   compressed, 8-bit posteriors kept in their last rotation), two write lanes,
   a per-column scoreboard, earliest-deadline-first interleaving of up to three
@@ -61,10 +72,10 @@ interfaces is `doc/architecture.rst`, and the estimator is specified in
 |---|---|
 | `rtl/` | RTL, shared include `nyk_defs.vh`, file lists `nyk_fec_z256.f` and `nyk_fec_z32.f` (one per shipped build) |
 | `dv/` | top-level testbench (`tb/`), unit benches (`unit/`), bound checkers (`checkers/`), trace checks (`scripts/`), test inputs (`tests/cases/`), mutants (`mutants/`), coverage lists (`coverage/`) |
-| `formal/` | proofs of ownership, order, scoreboard, progress and output properties |
+| `formal/` | proofs of ownership, order, release time, scoreboard, write lanes, check flag, register and output properties |
 | `model/` | NumPy reference model (`nyk/`), code table and its checks, schedule model, protocol models (`murphi/`) |
 | `doc/` | specification, design note, code, estimator, design review, test plan, models, accuracy, timing, layout, proofs |
-| `syn/` | timing constraints, layout settings and report check, the ASAP7 view of the RAM wrapper and its macro map (`syn/macros.rst`) |
+| `syn/` | timing constraints, layout settings and report checks, the check of the paths between units, the ASAP7 view of the RAM wrapper and its macro map (`syn/macros.rst`) |
 | `sw/` | register header |
 | `tools/` | commands of the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
 
@@ -98,8 +109,10 @@ targets:
 | `make accuracy` | decoder and estimator accuracy runs of the model (outside CI, about 30 minutes) |
 | `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
 | `make pnr` | synthesis and layout of each unit at LIFT = 32 on ASAP7 at the slow and fast corners, with a check of the reports (outside CI, about 10 minutes) |
+| `make unit-paths` | the paths between units from the unit layouts in `build/pnr`, both corners (outside CI, about 3 minutes) |
+| `make top-paths` | the same check on a layout of the whole top (`make pnr PNR_UNITS=nyk_fec`, outside CI, about 5 minutes) |
 | `make equivalence` | equivalence of one routed unit with its RTL (`EQUIV_UNIT`, default `nyk_out`, outside CI) |
-| `make gatelevel` | synthesis of the whole top at LIFT = 32 and top-level cases on the netlist in the second simulator from unknown values (outside CI, under a minute) |
+| `make gatelevel` | synthesis of the whole top at LIFT = 32 and top-level cases on the netlist in the second simulator from unknown values (outside CI, about 2 minutes) |
 
 Python 3 with NumPy, Verilator 5, slang, SymbiYosys and the tools named in
 `tools/` are needed.
@@ -112,51 +125,78 @@ conditional expression.
 
 ## Measured results
 
+These are the figures of this release, each from the make target named in
+the last column. Figures from `make test` are summed over the top-level runs
+of one `make test`.
+
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Throughput at Z = 256, every rate held in turn (8 to 0 and 0 to 8), jumps between 2/3 and 6/7, random rate changes | 16 LLRs a cycle, no frame dropped, eight iterations on every frame | 254 frames over seven tests, every one delivered with eight iterations, none stopped or dropped | `make test` (`top_thru_*`) |
-| Release latency at Z = 256 | L(e), 1,040 at 6/7 to 1,296 at 2/3, identical for every frame of a rate | exactly L(e) for every frame at each of the nine rates (1,040, 1,072, ..., 1,296) | `make test` (`top_thru_down_z256`, `top_thru_up_z256`) |
+| Release latency at Z = 256, each of the nine rates | L(e) = 2F(e) + 128, identical for every frame of a rate (table below) | exactly L(e) for every frame at every rate | `make test` (`top_thru_down_z256`, `top_thru_up_z256`) |
+| Release latency at Z = 32, each of the nine rates | L(e), as at Z = 256 | exactly L(e) for every frame at every rate | `make test` (`release_random_z32` and the other LIFT = 32 runs) |
 | Decode slack before R - 200 at Z = 256 | positive, and at least the schedule model's for the same traffic | at least 123 cycles, never below the model's figure for the same frame | `make test` (`top_thru_*`) |
 | Decoder schedule slack, eight iterations on every frame (lone, steady, steps, random rate changes) | positive | at least 141 cycles | `make test` (`schedule_budget`) |
 | Fixed-point decoder penalty at FER 1e-2, 2/3 | at most 0.2 dB | 0.04 dB | `make accuracy` |
 | Fixed-point decoder penalty at FER 1e-2, 4/5 | at most 0.2 dB | 0.02 dB | `make accuracy` |
 | Fixed-point decoder penalty at FER 1e-2, 6/7 | at most 0.2 dB | 0.00 dB (curve shallow, about 0.1 dB uncertain) | `make accuracy` |
 | Estimator error from one frame, 6 to 16 dB, scale 0.7 to 1.4, after 64 settling frames | within 0.3 dB | worst 0.25 dB over 11,000 frames | `make accuracy` |
-| Estimator, recommender and our REQUEST at the top level | bit-exact with the model | 2,294 estimates, 4,945 ESTIMATE reads, 993 OUR_REQUEST reads and 2,681 REQUEST fields over 44 tests, no mismatch | `make test` (every `top_` test) |
 | Idle-source estimate at Z = 256, 7 to 14 dB, scale 0.7 to 1.4 | within 0.3 dB | worst 0.18 dB over 183 frames | `make test` (`top_idle_*_z256`) |
-| Closed rate loop, the far end following our request | every far-end frame delivered on time at its rate | 522 frames, none lost, over 22 far-end rate changes | `make test` (`top_loop_*`) |
-| Setup slack at 600 MHz, slow corner, full size, by the layout estimate | at least 0 ps | +3 ps (472,797 cells, 169,466 um2) | `make synth` |
+| Estimator, recommender and our REQUEST at the top level | bit-exact with the model | 3,539 estimates, 5,792 ESTIMATE reads and 4,184 REQUEST fields over 59 top-level runs, no mismatch | `make test` (every `top_`, `fw_` and `release_` test) |
+| Our transmitter's rate decisions | the target in force 4 cycles before each frame, a peer request within 16 cycles | 3,718 decisions exact, 111 inside a change's bounds (either target allowed), none wrong | `make test` (every top-level test) |
+| Closed rate loop, the far end following our request | every far-end frame delivered on time at its rate | 936 far-end frames matched, none lost, in Verilator and in the second simulator | `make test` (`top_loop_*`, `top_reset_loop`) |
+| Release spacing below full size | a close released less than 200 cycles after the last kept frame dropped and counted | 3 such closes dropped and counted exactly as the model predicts, every kept frame delivered | `make test` (`release_misaligned_close`, `release_spaced_*`) |
+| Long random traffic at Z = 32, 64, 128 and 256 | no mismatch with the model, no hang | 18,238 frames over 13.2 M cycles and 14 seeds, outside the suite; the four suite cases pass | `make test` (`release_random_*`) |
+| Setup slack at 600 MHz, slow corner, full size, by the layout estimate | at least 0 ps | +2 ps (477,510 cells, 87,592 registers, 169,542 um2) | `make synth` |
 | Worst setup slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +163.7 ps (`nyk_est`) / +591.0 ps (`nyk_dec`) | `make pnr` |
-| Worst hold slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +46.0 ps / -5.3 ps (`nyk_sync`), every other unit at least +6.7 ps | `make pnr` |
+| Worst hold slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +50.2 ps (`nyk_out`) / +6.7 ps (`nyk_dec`) | `make pnr` |
 | Routing after layout, LIFT = 32 | every net routed, no router DRC violation | every net routed and no violation in all seven units | `make pnr` |
-| Cells and area after layout, LIFT = 32 | none set | 244,501 cells, 42,664 um2 over seven units | `make pnr` |
-| Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | `top_smoke_loopback` and `top_reset` pass on the 166,225-cell netlist, and all 17 LIFT = 32 top-level cases give traces identical to the RTL's | `make gatelevel` |
+| Cells and area after layout, LIFT = 32 | none set | 246,258 cells, 42,811 um2 over seven units | `make pnr` |
+| Paths between units, from the unit layouts | at least 0 ps setup and hold at both corners | setup +260.4 ps (WC) / +964.0 ps (BC), hold +136.6 ps (WC) / +33.5 ps (BC) | `make unit-paths` |
+| Whole top laid out flat at LIFT = 32, as an assembly check | as for the units | pass: setup +110.5 ps (WC) / +615.2 ps (BC), hold +31.0 ps (WC) / +14.4 ps (BC), 253,973 cells, 43,666 um2, every net routed, no DRC violation; paths between units setup +190.8 ps (WC), hold +17.2 ps (BC) | `make pnr PNR_UNITS=nyk_fec`, `make top-paths` |
 | Routed units equal to their RTL | every unit | all seven units, register files compared at their pins | `make equivalence` |
-| Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.0% of lines (494 of 499), 99.4% of branches (789 of 794), no exclusion, every cover point and checker cover property hit | `make coverage` |
-| Proofs of ownership, order, scoreboard, progress, register response and output flag | every property proved | six proofs unbounded (k-induction or PDR) at LIFT = 32, the check engine's flag bounded at depth 47, enough for one whole check at rate 0 only | `make formal` |
+| Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | all 39 LIFT = 32 top-level cases pass on the 170,966-cell netlist, every control output known after reset, and their traces are identical to the RTL's in the same simulator | `make gatelevel` (two cases by default, the others through `GATE_CASES`; the traces compared by hand) |
+| Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.0% of lines (508 of 513), 99.4% of branches (805 of 810), no exclusion, every cover point and checker cover property hit | `make coverage` |
+| Proofs | every property proved | 12 proofs, all unbounded (k-induction or PDR) at LIFT = 32: buffer ownership, release order, release time and spacing, decoder scoreboard, write lanes and the last 7 cycles of the drain, the check engine's flag at all nine rates, line frame period, output sideband, register response, reset rules and counters | `make formal` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
 
-A clean clone runs `.ci/run` in about 10 minutes on 8 cores: `make lint`
-8 s, `make elab` 1 s, `make test` 130 s, `make coverage` 315 s and
-`make mutants` 137 s one after the other, with `make formal` (590 s, most of
-it the bounded check-engine proof on one core) running alongside them.
+Release latency at each rate, target and measurement (`make test`):
+
+| e | Code rate | F(e) (cycles) | L(e) (cycles) | Measured at Z = 256 and 32 |
+|---|---|---|---|---|
+| 0 | 6/7 | 456 | 1,040 | 1,040 |
+| 1 | 24/29 | 472 | 1,072 | 1,072 |
+| 2 | 4/5 | 488 | 1,104 | 1,104 |
+| 3 | 24/31 | 504 | 1,136 | 1,136 |
+| 4 | 3/4 | 520 | 1,168 | 1,168 |
+| 5 | 8/11 | 536 | 1,200 | 1,200 |
+| 6 | 12/17 | 552 | 1,232 | 1,232 |
+| 7 | 24/35 | 568 | 1,264 | 1,264 |
+| 8 | 2/3 | 584 | 1,296 | 1,296 |
+
+A clean clone runs `.ci/run` in about 25 minutes on 8 cores: `make lint`
+11 s, `make elab` 1 s, `make test` 322 s (198 tests), `make coverage` 796 s
+and `make mutants` 311 s one after the other, with `make formal` (the 12
+proofs, 13 minutes of it the check-engine proof) running alongside them.
 
 The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
 unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
-size has 163,353 cells.
+size has 170,000 cells, far above the 40,000 at which a block is laid out as
+one. The whole top is also laid out flat once as a check of the paths
+between units.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Hold at the fast corner in `nyk_sync` | After layout on the final RTL a register that feeds itself through its enable misses hold at `BC` by 5.3 ps (best of the runs -0.1 ps), because the hold repair runs out of buffers. The 50 ps clock uncertainty applies to hold as well. |
-| Layout unit by unit | There is no top-level assembly of the seven units and no layout at LIFT = 256, so paths between units are timed only through the port budgets. |
-| Small synthesis margin | The whole design meets 600 MHz by 3 ps in the estimate. In their own unit runs the border flops `check_uncorrectable`, `check_bits` and `decode_done_stopped` of `nyk_dec` and `chk_rd_post_a` of `nyk_buf` are negative (-14.1 ps at worst), although every path across the whole design has at least +3 ps. |
+| No layout at LIFT = 256 | The layout runs at LIFT = 32, as the specification sets. The full-size design is synthesized and timed by `make synth` only. |
+| Unit-to-unit timing needs a balanced clock tree | `make unit-paths` counts each unit's times from its own clock insertion delay, as a balanced top-level tree would give. If the clock instead reached every unit's `clk` port at once, hold at the fast corner would miss by up to 31.9 ps (`cfg_early_stop`, `nyk_csr` to `nyk_dec`), because `nyk_buf` and `nyk_dec` have deeper trees than the other units. The flat layout of the whole top builds one tree and passes. |
+| Small synthesis margin | The whole design meets 600 MHz by 2 ps in the estimate, with its latest path in the control-word ring of the `nyk_sync` hunter. In their own unit runs some border flops of `nyk_dec` and `nyk_buf` are negative (-14.1 ps at worst), although every path across the whole design meets the clock. |
 | Gate-level runs | Zero delay only, without the bound checkers (they bind to RTL internals), with our own register-file models (`syn/macros.rst`), and from unknown values only, because neither a Verilator build of the netlist nor a random two-state start finished in reasonable time. |
 | Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
 | Late close below full size | At Z below 256 a locked frame closes only when the next burst's header arrives, several hundred cycles after its stamp, so frames can be stopped at R - 200 after about six iterations, and with EARLY_STOP off every frame is. The specification allows it and the rate tests that need eight iterations run at Z = 256. |
-| Last frame before the line stops | A frame closes only once the position of the next header has been tested, so the last frame before the line goes quiet is delivered only when the line resumes (or at full size, when 128 more beats have arrived). |
+| Last frame before the line stops | A frame closes only once the position of the next header has been tested, so the last frame before the line goes quiet is delivered only when the line resumes (or at full size, when 128 more beats have arrived). At Z = 256 the line is valid in every cycle by the specification. |
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Estimator lock delay | The delay from the third good header to `rx_locked` is not specified, so the top-level estimator check fits one value from 1 to 16 cycles per segment. |
-| Proof gaps | The check engine's flag is proved at rate 0 only, because a proof deep enough for rate 8 (depth 63) does not fit the run time. The decoder's drain after its deadline, the write lanes and the rate term of the release time are not proved, and the buffer proofs assume that no write control comes in the cycle of its frame's `decode_done`, which the decoder checker asserts in simulation (`doc/formal.rst`). |
-| Not driven | Counter saturation (2^32 events), a reset while an AXI4-Lite access is in flight, and follow mode across a reset. Our transmitter's reaction to a new far-end request is checked only within a 256-cycle window, and the loop tests run in Verilator only. |
+| STATUS sampling cycle | Which cycle of a read STATUS shows is not specified, so the policy check takes a read accepted in cycle t as showing cycle t - 1 to t + 1. |
+| Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
+| Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
