@@ -362,11 +362,12 @@ results above the check passes:
 
 With ``--clock ports`` the clock is taken to reach the ``clk`` port of every
 unit at the same time instead, so that the deeper trees of ``nyk_buf`` and
-``nyk_dec`` capture late. Hold at ``BC`` then misses by up to 31.9 ps on
-``cfg_early_stop`` (``nyk_csr`` to ``nyk_dec``), 21.8 ps on ``close_stamp``
-(``nyk_sync`` to ``nyk_buf``) and 19.9 ps on ``out_rd_column`` (``nyk_out``
-to ``nyk_buf``). Setup is worst at +369.9 ps (``WC``) and hold at ``WC`` at
-+37.4 ps. A top-level clock tree must therefore balance the insertion delays
+``nyk_dec`` capture late. On the unit layouts of the release, hold at ``BC``
+then misses by up to 37.1 ps on ``close_stamp`` and 33.8 ps on ``col_llr``
+(``nyk_sync`` to ``nyk_buf``), 31.9 ps on ``cfg_early_stop`` (``nyk_csr`` to
+``nyk_dec``) and 31.6 ps on ``out_rd_valid`` (``nyk_out`` to ``nyk_buf``).
+Setup is worst at +268.3 ps (``WC``) and hold at ``WC`` at +4.8 ps. Before
+the spacing guard the worst hold miss was 31.9 ps. A top-level clock tree must therefore balance the insertion delays
 of the units, or these paths need hold buffers.
 
 As a cross-check, sta read the seven routed netlists and their parasitics

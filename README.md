@@ -141,11 +141,12 @@ of one `make test`.
 | Fixed-point decoder penalty at FER 1e-2, 6/7 | at most 0.2 dB | 0.00 dB (curve shallow, about 0.1 dB uncertain) | `make accuracy` |
 | Estimator error from one frame, 6 to 16 dB, scale 0.7 to 1.4, after 64 settling frames | within 0.3 dB | worst 0.25 dB over 11,000 frames | `make accuracy` |
 | Idle-source estimate at Z = 256, 7 to 14 dB, scale 0.7 to 1.4 | within 0.3 dB | worst 0.18 dB over 183 frames | `make test` (`top_idle_*_z256`) |
-| Estimator, recommender and our REQUEST at the top level | bit-exact with the model | 3,539 estimates, 5,792 ESTIMATE reads and 4,184 REQUEST fields over 59 top-level runs, no mismatch | `make test` (every `top_`, `fw_` and `release_` test) |
-| Our transmitter's rate decisions | the target in force 4 cycles before each frame, a peer request within 16 cycles | 3,718 decisions exact, 111 inside a change's bounds (either target allowed), none wrong | `make test` (every top-level test) |
-| Closed rate loop, the far end following our request | every far-end frame delivered on time at its rate | 936 far-end frames matched, none lost, in Verilator and in the second simulator | `make test` (`top_loop_*`, `top_reset_loop`) |
+| Estimator, recommender and our REQUEST at the top level | bit-exact with the model | 3,894 estimates, 5,829 ESTIMATE reads and 4,643 REQUEST fields over 65 top-level runs, no mismatch | `make test` (every `top_`, `fw_` and `release_` test) |
+| Our transmitter's rate decisions | the target in force 4 cycles before each frame, a peer request within 16 cycles | 4,144 decisions exact, 111 inside a change's bounds (either target allowed), none wrong | `make test` (every top-level test) |
+| Closed rate loop, the far end following our request | every far-end frame delivered on time at its rate | 936 far-end frames matched in Verilator, none lost, and the same tests pass in the second simulator | `make test` (`top_loop_*`, `top_reset_loop`) |
 | Release spacing below full size | a close released less than 200 cycles after the last kept frame dropped and counted | 3 such closes dropped and counted exactly as the model predicts, every kept frame delivered | `make test` (`release_misaligned_close`, `release_spaced_*`) |
-| Long random traffic at Z = 32, 64, 128 and 256 | no mismatch with the model, no hang | 18,238 frames over 13.2 M cycles and 14 seeds, outside the suite; the four suite cases pass | `make test` (`release_random_*`) |
+| Random traffic at Z = 32, 64, 128 and 256 | no mismatch with the model, no hang | the four suite cases pass (638 frames) | `make test` (`release_random_*`) |
+| Long random traffic at Z = 32 and 256 | no mismatch with the model, no hang | 12,066 frames over 8.5 M cycles and 8 seeds (31 to 35 at Z = 32, 2,500 frames each, 41 to 43 at Z = 256, 700 frames each), no mismatch, no drop | `dv/scripts/random_case.py` cases run by `dv/scripts/run_top.py`, outside make |
 | Setup slack at 600 MHz, slow corner, full size, by the layout estimate | at least 0 ps | +2 ps (477,510 cells, 87,592 registers, 169,542 um2) | `make synth` |
 | Worst setup slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +163.7 ps (`nyk_est`) / +591.0 ps (`nyk_dec`) | `make pnr` |
 | Worst hold slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +50.2 ps (`nyk_out`) / +6.7 ps (`nyk_dec`) | `make pnr` |
@@ -189,8 +190,8 @@ between units.
 | Item | Reason |
 |---|---|
 | No layout at LIFT = 256 | The layout runs at LIFT = 32, as the specification sets. The full-size design is synthesized and timed by `make synth` only. |
-| Unit-to-unit timing needs a balanced clock tree | `make unit-paths` counts each unit's times from its own clock insertion delay, as a balanced top-level tree would give. If the clock instead reached every unit's `clk` port at once, hold at the fast corner would miss by up to 31.9 ps (`cfg_early_stop`, `nyk_csr` to `nyk_dec`), because `nyk_buf` and `nyk_dec` have deeper trees than the other units. The flat layout of the whole top builds one tree and passes. |
-| Small synthesis margin | The whole design meets 600 MHz by 2 ps in the estimate, with its latest path in the control-word ring of the `nyk_sync` hunter. In their own unit runs some border flops of `nyk_dec` and `nyk_buf` are negative (-14.1 ps at worst), although every path across the whole design meets the clock. |
+| Unit-to-unit timing needs a balanced clock tree | `make unit-paths` counts each unit's times from its own clock insertion delay, as a balanced top-level tree would give. If the clock instead reached every unit's `clk` port at once, hold at the fast corner would miss by up to 37.1 ps (`close_stamp`, `nyk_sync` to `nyk_buf`), because `nyk_buf` and `nyk_dec` have deeper trees than the other units (`make unit-paths` with `--clock ports`). The flat layout of the whole top builds one tree and passes. |
+| Small synthesis margin | The whole design meets 600 MHz by 2 ps in the estimate, with its latest path in the control-word ring of the `nyk_sync` hunter. In their own unit runs some border flops of `nyk_dec`, `nyk_buf` and `nyk_sync` are negative (-13.8 ps at worst), although every path across the whole design meets the clock. |
 | Gate-level runs | Zero delay only, without the bound checkers (they bind to RTL internals), with our own register-file models (`syn/macros.rst`), and from unknown values only, because neither a Verilator build of the netlist nor a random two-state start finished in reasonable time. |
 | Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
 | Late close below full size | At Z below 256 a locked frame closes only when the next burst's header arrives, several hundred cycles after its stamp, so frames can be stopped at R - 200 after about six iterations, and with EARLY_STOP off every frame is. The specification allows it and the rate tests that need eight iterations run at Z = 256. |
