@@ -190,7 +190,7 @@ between units.
 | Item | Reason |
 |---|---|
 | No layout at LIFT = 256 | The layout runs at LIFT = 32, as the specification sets. The full-size design is synthesized and timed by `make synth` only. |
-| Unit-to-unit timing needs a balanced clock tree | `make unit-paths` counts each unit's times from its own clock insertion delay, as a balanced top-level tree would give. If the clock instead reached every unit's `clk` port at once, hold at the fast corner would miss by up to 37.1 ps (`close_stamp`, `nyk_sync` to `nyk_buf`), because `nyk_buf` and `nyk_dec` have deeper trees than the other units (`make unit-paths` with `--clock ports`). The flat layout of the whole top builds one tree and passes. |
+| Unit-to-unit timing needs a balanced clock tree | `make unit-paths` counts each unit's times from its own clock insertion delay, as a balanced top-level tree would give. If the clock instead reached every unit's `clk` port at once, hold at the fast corner would miss by up to 37.1 ps (`close_stamp`, `nyk_sync` to `nyk_buf`), because `nyk_buf` and `nyk_dec` have deeper trees than the other units (`syn/check_unit_paths.py build/pnr --clock ports`). The flat layout of the whole top builds one tree and passes. |
 | Small synthesis margin | The whole design meets 600 MHz by 2 ps in the estimate, with its latest path in the control-word ring of the `nyk_sync` hunter. In their own unit runs some border flops of `nyk_dec`, `nyk_buf` and `nyk_sync` are negative (-13.8 ps at worst), although every path across the whole design meets the clock. |
 | Gate-level runs | Zero delay only, without the bound checkers (they bind to RTL internals), with our own register-file models (`syn/macros.rst`), and from unknown values only, because neither a Verilator build of the netlist nor a random two-state start finished in reasonable time. |
 | Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
