@@ -10,6 +10,10 @@ after the frame's last LLR. This document defines everything that can be seen
 at the ports and registers. It binds the RTL, the reference model and the
 tests.
 
+The carrier-phase recovery (``nyk_cpr``) is a separate block with its own top
+in the same repository. Its ports and registers are specified in
+``doc/cpr_interface.rst``.
+
 The block has one clock (``clk``) and one synchronous, active-high reset
 (``rst``). The product runs at 600 MHz. Every number of cycles below is in
 ``clk`` cycles.

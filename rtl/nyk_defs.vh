@@ -116,4 +116,101 @@
 `define NYK_HUNT_THRESHOLD_W 5
 `define NYK_SYNC_LANES 2         // frames written at once
 
+// CARRIER-PHASE RECOVERY: SYMBOLS
+`define NYK_CPR_SLOTS 4
+`define NYK_CPR_SYM_W 8          // I or Q at the ports
+`define NYK_CPR_SLOT_W 16        // one symbol, I in 7:0, Q in 15:8
+`define NYK_CPR_BEAT_W 64
+`define NYK_CPR_SYM_MAX 127      // symmetric saturation
+`define NYK_CPR_NCO_W 9          // I or Q after the oscillator
+`define NYK_CPR_NCO_SLOT_W 18
+`define NYK_CPR_NCO_BEAT_W 72
+`define NYK_CPR_PAIR_W 36        // two oscillator symbols of one polarization
+`define NYK_CPR_USER_W 5
+`define NYK_CPR_USER_ACQUIRED 0
+`define NYK_CPR_USER_HEADER 1
+`define NYK_CPR_USER_HEADER_SLOT 2
+`define NYK_CPR_USER_SLIP_X 3
+`define NYK_CPR_USER_SLIP_Y 4
+
+// CARRIER-PHASE RECOVERY: OSCILLATOR AND PHASE
+`define NYK_CPR_ACC_W 22         // phase accumulator, one turn is 2^22
+`define NYK_CPR_FREQ_W 22
+`define NYK_CPR_SINE_INDEX_W 10  // top bits of an angle into the sine table
+`define NYK_CPR_SINE_W 10        // signed table output, 511 full scale
+`define NYK_CPR_SINE_ENTRIES 257
+`define NYK_CPR_TEST_PHASES 16
+`define NYK_CPR_INDEX_W 4
+`define NYK_CPR_ROT_W 9          // fine rotation table, 256 full scale
+`define NYK_CPR_PHASE_W 16       // unwrapped phase, 1/64 turn
+`define NYK_CPR_QUAD_W 2
+`define NYK_CPR_METRIC_W 8       // clipped squared distance of one symbol
+`define NYK_CPR_ERROR_MAX 63
+`define NYK_CPR_BEAT_METRIC_W 9  // one polarization, one beat
+`define NYK_CPR_WINDOW_TAPS 17
+`define NYK_CPR_WINDOW_MAX 8
+`define NYK_CPR_WINDOW_W 4
+`define NYK_CPR_SUM_W 14
+`define NYK_CPR_LEVEL_W 6
+`define NYK_CPR_GAIN_W 4
+`define NYK_CPR_LOOP_INTERVAL 64
+`define NYK_CPR_LOOP_COUNT_W 6
+
+// CARRIER-PHASE RECOVERY: PIPELINE (cycles after the beat is on s_sym)
+`define NYK_CPR_STAGE_NCO 6        // oscillator output held
+`define NYK_CPR_STAGE_LEVEL 8      // LEVEL read by the phase search
+`define NYK_CPR_STAGE_WINDOW 20    // WINDOW read for the window centre
+`define NYK_CPR_STAGE_ESTIMATE 27  // estimate of the window centre held
+`define NYK_CPR_STAGE_PHASE 28     // P and K read for the rotation
+`define NYK_CPR_STAGE_LOOP 31      // frequency word after an interval close
+`define NYK_CPR_STAGE_ROTATED 32   // rotated symbols held for the tracker
+`define NYK_CPR_STAGE_FIX 63       // lookahead fix
+`define NYK_CPR_LATENCY 64
+`define NYK_CPR_DECISION_DELAY 40  // decision cycle after the header's last beat
+`define NYK_CPR_AGE_W 6
+
+// CARRIER-PHASE RECOVERY: TRACKER
+`define NYK_CPR_STATE_W 2
+`define NYK_CPR_STATE_HUNT 2'd0
+`define NYK_CPR_STATE_PROVISIONAL 2'd1
+`define NYK_CPR_STATE_LOCKED 2'd2
+`define NYK_CPR_PATTERN_BITS 32   // one polarization's half of the alignment word
+`define NYK_CPR_DISTANCE_W 6
+`define NYK_CPR_THRESHOLD_W 3
+`define NYK_CPR_THRESHOLD_MAX 6
+`define NYK_CPR_SLIP_THRESHOLD_MAX 4
+`define NYK_CPR_MISS_W 3
+`define NYK_CPR_MISS_LIMIT 5
+`define NYK_CPR_FRAME_BEAT_W 10   // F(e) in valid beats, at most 584
+`define NYK_CPR_SOFT_W 10         // soft sum of two copies
+
+// CARRIER-PHASE RECOVERY: REGISTERS
+`define NYK_CPR_ID 32'h4E59_4B10
+`define NYK_CPR_ADDR_W 12
+`define NYK_CPR_REG_ID 12'h000
+`define NYK_CPR_REG_CONTROL 12'h004
+`define NYK_CPR_REG_LEVEL 12'h008
+`define NYK_CPR_REG_WINDOW 12'h00C
+`define NYK_CPR_REG_LOOP_GAIN 12'h010
+`define NYK_CPR_REG_HEADER_CONFIG 12'h014
+`define NYK_CPR_REG_FREQUENCY 12'h018
+`define NYK_CPR_REG_STATUS 12'h01C
+`define NYK_CPR_REG_PHASE 12'h020
+`define NYK_CPR_REG_IRQ_STATUS 12'h024
+`define NYK_CPR_REG_IRQ_ENABLE 12'h028
+`define NYK_CPR_REG_COUNTER_CONTROL 12'h02C
+`define NYK_CPR_REG_COUNTER_BASE 12'h100
+`define NYK_CPR_COUNTERS 8
+`define NYK_CPR_CONTROL_RESET 4'hF
+`define NYK_CPR_LEVEL_RESET 6'd32
+`define NYK_CPR_WINDOW_RESET 4'd8
+`define NYK_CPR_GAIN_RESET 4'd4
+`define NYK_CPR_THRESHOLD_RESET 3'd6
+`define NYK_CPR_SLIP_THRESHOLD_RESET 3'd4
+`define NYK_CPR_EVENTS 4
+`define NYK_CPR_EVENT_ACQUIRED 0
+`define NYK_CPR_EVENT_LOCK_LOST 1
+`define NYK_CPR_EVENT_SLIP 2
+`define NYK_CPR_EVENT_HEADER_MISSED 3
+
 `endif
