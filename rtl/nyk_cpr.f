@@ -1,18 +1,4 @@
 +incdir+rtl
 rtl/nyk_crc16.v
 rtl/nyk_csr_counter.v
-// oscillator
-rtl/nyk_cpr_sine_table.v
-rtl/nyk_cpr_nco.v
-// phase search
-rtl/nyk_cpr_bps.v
-// unwrap and frequency loop
-rtl/nyk_cpr_phase.v
-// rotation and lookahead
-rtl/nyk_cpr_rotate.v
-// frame tracker
-rtl/nyk_cpr_frame.v
-// registers
-rtl/nyk_cpr_csr.v
-// top
-rtl/nyk_cpr.v
+-f rtl/nyk_cpr_units.f
