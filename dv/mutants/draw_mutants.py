@@ -13,6 +13,9 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 UNITS = ["nyk_enc", "nyk_sync", "nyk_buf", "nyk_dec", "nyk_out", "nyk_csr", "nyk_est"]
+CPR_UNITS = ["nyk_cpr_nco", "nyk_cpr_bps", "nyk_cpr_phase", "nyk_cpr_rotate", "nyk_cpr_frame",
+             "nyk_cpr_csr"]
+BLOCKS = {"fec": UNITS, "cpr": CPR_UNITS}
 
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
@@ -41,20 +44,20 @@ CONTROL = re.compile(
 SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|`|assert|assume|cover|module|endmodule|\*)")
 
 
-def unit_of(path):
+def unit_of(path, units=None):
     name = os.path.basename(path)
     if name.endswith("_table.v"):
         return None
-    for unit in UNITS:
+    for unit in units or UNITS + CPR_UNITS:
         if name == unit + ".v" or name.startswith(unit + "_"):
             return unit
     return None
 
 
-def candidates():
+def candidates(units):
     lines = {"control": [], "data": []}
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "nyk_*.v"))):
-        unit = unit_of(path)
+        unit = unit_of(path, units)
         if unit is None:
             continue
         rel = os.path.relpath(path, ROOT)
@@ -96,6 +99,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="nanyuki")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="fec",
+                        help="the units to draw from: the codec's or the carrier-phase recovery's")
     args = parser.parse_args()
 
     rows = []
@@ -103,11 +108,12 @@ def main():
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = candidates()
+    pool = candidates(BLOCKS[args.block])
     drawn = []
     for kind in ("control", "data"):
         options = [item for item in pool[kind] if tuple(item.split(":")) not in taken]
-        drawn += [(kind, item) for item in shuf(options, args.count // 2, args.seed + kind)]
+        seed = args.seed + kind if args.block == "fec" else args.seed + args.block + kind
+        drawn += [(kind, item) for item in shuf(options, args.count // 2, seed)]
 
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for kind, item in drawn:

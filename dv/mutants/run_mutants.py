@@ -69,7 +69,11 @@ def run_one(row, command, timeout):
     with open(path, "w") as handle:
         handle.writelines(lines)
 
-    lint = subprocess.run("verilator --lint-only -Wno-fatal --top-module nyk_fec -f rtl/nyk_fec_z32.f",
+    if row["unit"].startswith("nyk_cpr_"):
+        build = "--top-module nyk_cpr -f rtl/nyk_cpr.f"
+    else:
+        build = "--top-module nyk_fec -f rtl/nyk_fec_z32.f"
+    lint = subprocess.run("verilator --lint-only -Wno-fatal " + build,
                           shell=True, cwd=target, capture_output=True, text=True)
     if lint.returncode != 0:
         return row["id"], "no-build", lint.stderr[-400:]
