@@ -12,6 +12,10 @@ SYNTH_UNITS = nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
 # $(1) top module, $(2) file list, $(3) output folder
 SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3) $(SYNTH_UNITS)
 
+# The carrier-phase recovery's units, kept as modules of their own
+CPR_SYNTH_UNITS = nyk_cpr_nco nyk_cpr_bps nyk_cpr_phase nyk_cpr_rotate nyk_cpr_frame nyk_cpr_csr
+SYNTH_CPR_CMD = bash tools/synth.sh $(1) $(2) $(3) $(CPR_SYNTH_UNITS)
+
 # $(1) top module, $(2) file lists and sources, $(3) seed
 POPPY_SIM = $(POPPY) sim $(2) --top $(1) --seed $(3)
 
