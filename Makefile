@@ -9,7 +9,7 @@ PYTHON     ?= python3
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth pnr unit-paths top-paths equivalence gatelevel mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr pnr unit-paths top-paths equivalence gatelevel mutants formal clean
 
 all: lint elab test
 
@@ -57,6 +57,9 @@ accuracy:
 
 synth:
 	$(call SYNTH_CMD,$(TOP),rtl/nyk_fec_z256.f,$(BUILD_DIR)/synth)
+
+synth-cpr:
+	$(call SYNTH_CPR_CMD,nyk_cpr,rtl/nyk_cpr.f,$(BUILD_DIR)/synth_cpr)
 
 # PLACE AND ROUTE AT LIFT = 32, UNIT BY UNIT
 PNR_UNITS ?= nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
