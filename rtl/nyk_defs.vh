@@ -213,4 +213,8 @@
 `define NYK_CPR_EVENT_SLIP 2
 `define NYK_CPR_EVENT_HEADER_MISSED 3
 
+// CARRIER-PHASE RECOVERY: DATAPATH
+`define NYK_CPR_SINE_ADDR_W 9     // quarter-wave table address, 0..256
+`define NYK_CPR_ANGLE_W 6         // rotation angle a, 1/64 turn
+
 `endif
