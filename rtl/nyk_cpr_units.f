@@ -7,6 +7,7 @@ rtl/nyk_cpr_bps.v
 rtl/nyk_cpr_phase.v
 // rotation and lookahead
 rtl/nyk_cpr_rotate.v
+rtl/nyk_cpr_rotate_fix.v
 // frame tracker
 rtl/nyk_cpr_frame.v
 // registers

@@ -1,0 +1,270 @@
+// Rotation of the oscillator output by the unwrapped phase and quadrant correction.
+`include "nyk_defs.vh"
+
+module nyk_cpr_rotate (
+    input  wire                           clk,
+    input  wire                           rst,
+    // Oscillator output
+    input  wire [`NYK_CPR_NCO_BEAT_W-1:0] nco_data,
+    input  wire                           nco_valid,
+    input  wire                           nco_enable,
+    // Phase and corrections
+    input  wire [   `NYK_CPR_PHASE_W-1:0] phase_x,
+    input  wire [   `NYK_CPR_PHASE_W-1:0] phase_y,
+    input  wire [    `NYK_CPR_QUAD_W-1:0] quadrant_x,
+    input  wire [    `NYK_CPR_QUAD_W-1:0] quadrant_y,
+    // Tracker decisions
+    input  wire                           decision_valid,
+    input  wire [    `NYK_CPR_QUAD_W-1:0] fix_x,
+    input  wire [    `NYK_CPR_QUAD_W-1:0] fix_y,
+    input  wire [     `NYK_CPR_AGE_W-1:0] header_age,
+    input  wire                           header_slot,
+    input  wire                           mark_header,
+    input  wire                           mark_slip_x,
+    input  wire                           mark_slip_y,
+    input  wire                           acquired_set,
+    input  wire                           acquired_clear,
+    // Rotated symbols to the tracker
+    output wire [    `NYK_CPR_BEAT_W-1:0] rot_data,
+    output wire                           rot_valid,
+    // Block output
+    output wire [    `NYK_CPR_BEAT_W-1:0] m_sym_data,
+    output wire                           m_sym_valid,
+    output wire [    `NYK_CPR_USER_W-1:0] m_sym_user
+);
+
+  localparam SLOTS = `NYK_CPR_SLOTS;
+  localparam SYM_W = `NYK_CPR_SYM_W;
+  localparam SLOT_W = `NYK_CPR_SLOT_W;
+  localparam BEAT_W = `NYK_CPR_BEAT_W;
+  localparam NCO_W = `NYK_CPR_NCO_W;
+  localparam NCO_SLOT_W = `NYK_CPR_NCO_SLOT_W;
+  localparam NCO_BEAT_W = `NYK_CPR_NCO_BEAT_W;
+  localparam PHASE_W = `NYK_CPR_PHASE_W;
+  localparam ANGLE_W = `NYK_CPR_ANGLE_W;
+  localparam FINE_W = `NYK_CPR_INDEX_W;
+  localparam QUAD_W = `NYK_CPR_QUAD_W;
+  localparam ROT_W = `NYK_CPR_ROT_W;
+  localparam FRACTION_W = ROT_W - 1;  // the table's 256 stands for one
+  localparam PRODUCT_W = NCO_W + ROT_W + 1;
+  localparam SUM_W = PRODUCT_W + 1;
+  localparam SCALED_W = SUM_W - FRACTION_W;
+  localparam FIRST_DELAY = `NYK_CPR_STAGE_NCO + 1;
+  localparam LAST_DELAY = `NYK_CPR_STAGE_PHASE;
+  localparam [SUM_W-1:0] ROUNDING = 1 << (FRACTION_W - 1);
+  localparam [ANGLE_W-1:0] ANGLE_OFFSET = 6'd56;  // -8 modulo 64
+  localparam signed [SCALED_W-1:0] SCALED_MAX = `NYK_CPR_SYM_MAX;
+  localparam signed [SCALED_W-1:0] SCALED_MIN = -`NYK_CPR_SYM_MAX;
+  localparam [SYM_W-1:0] SYM_MAX = `NYK_CPR_SYM_MAX;
+  localparam [SYM_W-1:0] SYM_MIN = SCALED_MIN[SYM_W-1:0];
+
+  // Fine rotation table: round(256 cos(2 pi k / 64)) and round(256 sin(2 pi k / 64))
+  function [2*ROT_W-1:0] fine_rotation;
+    input [FINE_W-1:0] index;
+    begin
+      case (index)
+        4'd0: fine_rotation = {9'd256, 9'd0};
+        4'd1: fine_rotation = {9'd255, 9'd25};
+        4'd2: fine_rotation = {9'd251, 9'd50};
+        4'd3: fine_rotation = {9'd245, 9'd74};
+        4'd4: fine_rotation = {9'd237, 9'd98};
+        4'd5: fine_rotation = {9'd226, 9'd121};
+        4'd6: fine_rotation = {9'd213, 9'd142};
+        4'd7: fine_rotation = {9'd198, 9'd162};
+        4'd8: fine_rotation = {9'd181, 9'd181};
+        4'd9: fine_rotation = {9'd162, 9'd198};
+        4'd10: fine_rotation = {9'd142, 9'd213};
+        4'd11: fine_rotation = {9'd121, 9'd226};
+        4'd12: fine_rotation = {9'd98, 9'd237};
+        4'd13: fine_rotation = {9'd74, 9'd245};
+        4'd14: fine_rotation = {9'd50, 9'd251};
+        default: fine_rotation = {9'd25, 9'd255};
+      endcase
+    end
+  endfunction
+
+  // Only the fine index and the quadrant of P take part in the rotation.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)
+  wire unused_phase = &{1'b0, phase_x[PHASE_W-1:ANGLE_W], phase_y[PHASE_W-1:ANGLE_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DELAY TO THE PHASE ESTIMATE
+  reg [NCO_BEAT_W-1:0] delay_data_reg[FIRST_DELAY:LAST_DELAY];
+  reg delay_enable_reg[FIRST_DELAY:LAST_DELAY];
+  reg delay_valid_reg[FIRST_DELAY:LAST_DELAY];
+  integer stage;
+
+  always @(posedge clk) begin
+    delay_data_reg[FIRST_DELAY]   <= nco_data;
+    delay_enable_reg[FIRST_DELAY] <= nco_enable;
+    for (stage = FIRST_DELAY + 1; stage <= LAST_DELAY; stage = stage + 1) begin
+      delay_data_reg[stage]   <= delay_data_reg[stage-1];
+      delay_enable_reg[stage] <= delay_enable_reg[stage-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (stage = FIRST_DELAY; stage <= LAST_DELAY; stage = stage + 1) begin
+        delay_valid_reg[stage] <= 1'b0;
+      end
+    end else begin
+      delay_valid_reg[FIRST_DELAY] <= nco_valid;
+      for (stage = FIRST_DELAY + 1; stage <= LAST_DELAY; stage = stage + 1) begin
+        delay_valid_reg[stage] <= delay_valid_reg[stage-1];
+      end
+    end
+  end
+
+  wire [NCO_BEAT_W-1:0] estimate_data = delay_data_reg[LAST_DELAY];
+  wire estimate_enable = delay_enable_reg[LAST_DELAY];
+  wire estimate_valid = delay_valid_reg[LAST_DELAY];
+
+  // ANGLE
+  wire [ANGLE_W-1:0] angle_x = phase_x[ANGLE_W-1:0] + {quadrant_x, {FINE_W{1'b0}}} + ANGLE_OFFSET;
+  wire [ANGLE_W-1:0] angle_y = phase_y[ANGLE_W-1:0] + {quadrant_y, {FINE_W{1'b0}}} + ANGLE_OFFSET;
+
+  reg [NCO_BEAT_W-1:0] angle_data_reg;
+  reg angle_valid_reg;
+  reg angle_enable_reg;
+  reg [ANGLE_W-1:0] angle_x_reg;
+  reg [ANGLE_W-1:0] angle_y_reg;
+
+  always @(posedge clk) begin
+    if (rst) angle_valid_reg <= 1'b0;
+    else angle_valid_reg <= estimate_valid;
+    angle_data_reg   <= estimate_data;
+    angle_enable_reg <= estimate_enable;
+    if (estimate_enable) begin
+      angle_x_reg <= angle_x;
+      angle_y_reg <= angle_y;
+    end else begin
+      angle_x_reg <= {ANGLE_W{1'b0}};
+      angle_y_reg <= {ANGLE_W{1'b0}};
+    end
+  end
+
+  // TABLE LOOKUP
+  reg [NCO_BEAT_W-1:0] lookup_data_reg;
+  reg lookup_valid_reg;
+  reg lookup_enable_reg;
+  reg [2*ROT_W-1:0] lookup_x_reg;
+  reg [2*ROT_W-1:0] lookup_y_reg;
+  reg [QUAD_W-1:0] lookup_turn_x_reg;
+  reg [QUAD_W-1:0] lookup_turn_y_reg;
+
+  always @(posedge clk) begin
+    if (rst) lookup_valid_reg <= 1'b0;
+    else lookup_valid_reg <= angle_valid_reg;
+    lookup_data_reg   <= angle_data_reg;
+    lookup_enable_reg <= angle_enable_reg;
+    lookup_x_reg      <= fine_rotation(angle_x_reg[FINE_W-1:0]);
+    lookup_y_reg      <= fine_rotation(angle_y_reg[FINE_W-1:0]);
+    lookup_turn_x_reg <= angle_x_reg[ANGLE_W-1:FINE_W];
+    lookup_turn_y_reg <= angle_y_reg[ANGLE_W-1:FINE_W];
+  end
+
+  // CONTROL ALONG THE ARITHMETIC
+  reg product_valid_reg;
+  reg product_enable_reg;
+  reg [QUAD_W-1:0] product_turn_x_reg;
+  reg [QUAD_W-1:0] product_turn_y_reg;
+  reg rotated_valid_reg;
+  reg rotated_enable_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      product_valid_reg <= 1'b0;
+      rotated_valid_reg <= 1'b0;
+    end else begin
+      product_valid_reg <= lookup_valid_reg;
+      rotated_valid_reg <= product_valid_reg;
+    end
+    product_enable_reg <= lookup_enable_reg;
+    product_turn_x_reg <= lookup_turn_x_reg;
+    product_turn_y_reg <= lookup_turn_y_reg;
+    rotated_enable_reg <= product_enable_reg;
+  end
+
+  // ROTATION OF EACH SLOT
+  wire [BEAT_W-1:0] rotated_data;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      wire [2*ROT_W-1:0] fine = (slot % 2 == 0) ? lookup_x_reg : lookup_y_reg;
+      wire signed [ROT_W:0] cosine = {1'b0, fine[ROT_W+:ROT_W]};
+      wire signed [ROT_W:0] sine = {1'b0, fine[0+:ROT_W]};
+      wire signed [NCO_W-1:0] symbol_x = lookup_data_reg[slot*NCO_SLOT_W+:NCO_W];
+      wire signed [NCO_W-1:0] symbol_y = lookup_data_reg[slot*NCO_SLOT_W+NCO_W+:NCO_W];
+
+      // Products
+      reg signed [PRODUCT_W-1:0] product_xc_reg;
+      reg signed [PRODUCT_W-1:0] product_ys_reg;
+      reg signed [PRODUCT_W-1:0] product_xs_reg;
+      reg signed [PRODUCT_W-1:0] product_yc_reg;
+
+      always @(posedge clk) begin
+        product_xc_reg <= symbol_x * cosine;
+        product_ys_reg <= symbol_y * sine;
+        product_xs_reg <= symbol_x * sine;
+        product_yc_reg <= symbol_y * cosine;
+      end
+
+      // Rounding and saturation
+      // The low bits of the sums are dropped by the shift.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [SUM_W-1:0] sum_i = product_xc_reg - product_ys_reg + $signed(ROUNDING);
+      wire signed [SUM_W-1:0] sum_q = product_xs_reg + product_yc_reg + $signed(ROUNDING);
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [SCALED_W-1:0] scaled_i = sum_i[SUM_W-1:FRACTION_W];
+      wire signed [SCALED_W-1:0] scaled_q = sum_q[SUM_W-1:FRACTION_W];
+      wire [SYM_W-1:0] fine_i = (scaled_i > SCALED_MAX) ? SYM_MAX :
+          (scaled_i < SCALED_MIN) ? SYM_MIN : scaled_i[SYM_W-1:0];
+      wire [SYM_W-1:0] fine_q = (scaled_q > SCALED_MAX) ? SYM_MAX :
+          (scaled_q < SCALED_MIN) ? SYM_MIN : scaled_q[SYM_W-1:0];
+
+      // Coarse quarter turns
+      wire [QUAD_W-1:0] turn = (slot % 2 == 0) ? product_turn_x_reg : product_turn_y_reg;
+      reg [SLOT_W-1:0] symbol_reg;
+
+      always @(posedge clk) begin
+        case (turn)
+          2'd0: symbol_reg <= {fine_q, fine_i};
+          2'd1: symbol_reg <= {fine_i, -fine_q};
+          2'd2: symbol_reg <= {-fine_q, -fine_i};
+          default: symbol_reg <= {-fine_i, fine_q};
+        endcase
+      end
+
+      assign rotated_data[slot*SLOT_W+:SLOT_W] = symbol_reg;
+    end
+  endgenerate
+
+  assign rot_data  = rotated_data;
+  assign rot_valid = rotated_valid_reg;
+
+  // LOOKAHEAD AND OUTPUT
+  nyk_cpr_rotate_fix lookahead (
+      .clk           (clk),
+      .rst           (rst),
+      .rot_data      (rotated_data),
+      .rot_valid     (rotated_valid_reg),
+      .rot_enable    (rotated_enable_reg),
+      .decision_valid(decision_valid),
+      .fix_x         (fix_x),
+      .fix_y         (fix_y),
+      .header_age    (header_age),
+      .header_slot   (header_slot),
+      .mark_header   (mark_header),
+      .mark_slip_x   (mark_slip_x),
+      .mark_slip_y   (mark_slip_y),
+      .acquired_set  (acquired_set),
+      .acquired_clear(acquired_clear),
+      .m_sym_data    (m_sym_data),
+      .m_sym_valid   (m_sym_valid),
+      .m_sym_user    (m_sym_user)
+  );
+
+endmodule
