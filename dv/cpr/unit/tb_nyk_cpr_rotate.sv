@@ -124,8 +124,8 @@ module tb_nyk_cpr_rotate;
         end
       end
       #1;
-      $fwrite(trace, "%0d %0d %0d %0d %018h %04h %04h %0d %0d ", cycle, rst, nco_valid,
-              nco_enable, nco_data, phase_x, phase_y, quadrant_x, quadrant_y);
+      $fwrite(trace, "%0d %0d %0d %0d %018h %04h %04h %0d %0d ", cycle, rst, nco_valid, nco_enable,
+              nco_data, phase_x, phase_y, quadrant_x, quadrant_y);
       $fwrite(trace, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d ", decision_valid, fix_x, fix_y,
               header_age, header_slot, mark_header, mark_slip_x, mark_slip_y, acquired_set,
               acquired_clear);
