@@ -2,6 +2,10 @@
 rtl/nyk_cpr_sine_table.v
 rtl/nyk_cpr_nco.v
 // phase search
+rtl/nyk_cpr_bps_rotate.v
+rtl/nyk_cpr_bps_metric.v
+rtl/nyk_cpr_bps_window.v
+rtl/nyk_cpr_bps_argmin.v
 rtl/nyk_cpr_bps.v
 // unwrap and frequency loop
 rtl/nyk_cpr_phase.v

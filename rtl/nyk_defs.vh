@@ -213,4 +213,10 @@
 `define NYK_CPR_EVENT_SLIP 2
 `define NYK_CPR_EVENT_HEADER_MISSED 3
 
+// CARRIER-PHASE RECOVERY: PHASE SEARCH
+`define NYK_CPR_TEST_W 10         // u or v after a test rotation
+`define NYK_CPR_TEST_PAIR_W 40    // a symbol pair after a test rotation
+`define NYK_CPR_STAGE_METRIC 12   // beat metric held
+`define NYK_CPR_STAGE_SUM 23      // window sums held
+
 `endif
