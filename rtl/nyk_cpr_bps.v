@@ -80,6 +80,17 @@ module nyk_cpr_bps #(
     end
   endgenerate
 
+  // INPUT REGISTERS
+  // The pair is registered before the products, and LEVEL is taken in its
+  // own cycle and held for the decisions a cycle later.
+  reg [ `NYK_CPR_PAIR_W-1:0] pair_reg;
+  reg [`NYK_CPR_LEVEL_W-1:0] level_reg;
+
+  always @(posedge clk) begin
+    pair_reg  <= pair_data;
+    level_reg <= level;
+  end
+
   // TEST ROTATIONS
   // Test phases 8+k and 8-k share their four products. Phase 8 (k = 0) and
   // phase 0 (k = 8) have no mirror image.
@@ -95,7 +106,7 @@ module nyk_cpr_bps #(
             .MIRRORED(0)
         ) u_rotate (
             .clk      (clk),
-            .pair_data(pair_data),
+            .pair_data(pair_reg),
             .rotated  (rotated[HALF*TEST_PAIR_W+:TEST_PAIR_W])
         );
       end else if (step == HALF) begin : g_edge
@@ -105,7 +116,7 @@ module nyk_cpr_bps #(
             .MIRRORED(0)
         ) u_rotate (
             .clk      (clk),
-            .pair_data(pair_data),
+            .pair_data(pair_reg),
             .rotated  (rotated[0+:TEST_PAIR_W])
         );
       end else begin : g_mirrored
@@ -115,7 +126,7 @@ module nyk_cpr_bps #(
             .MIRRORED(1)
         ) u_rotate (
             .clk(clk),
-            .pair_data(pair_data),
+            .pair_data(pair_reg),
             .rotated({
               rotated[(HALF+step)*TEST_PAIR_W+:TEST_PAIR_W],
               rotated[(HALF-step)*TEST_PAIR_W+:TEST_PAIR_W]
@@ -134,7 +145,7 @@ module nyk_cpr_bps #(
       nyk_cpr_bps_metric u_metric (
           .clk        (clk),
           .rotated    (rotated[phase*TEST_PAIR_W+:TEST_PAIR_W]),
-          .level      (level),
+          .level      (level_reg),
           .beat_metric(beat_metric[phase*METRIC_W+:METRIC_W])
       );
     end

@@ -3,8 +3,8 @@
 
 module nyk_cpr_bps_metric (
     input  wire                              clk,
-    input  wire [  `NYK_CPR_TEST_PAIR_W-1:0] rotated,     // held in c+8, u then v of each symbol
-    input  wire [      `NYK_CPR_LEVEL_W-1:0] level,       // read in c+8
+    input  wire [  `NYK_CPR_TEST_PAIR_W-1:0] rotated,     // held in c+9, u then v of each symbol
+    input  wire [      `NYK_CPR_LEVEL_W-1:0] level,       // LEVEL of c+8, held in c+9
     output reg  [`NYK_CPR_BEAT_METRIC_W-1:0] beat_metric  // held in c+12
 );
 
@@ -12,7 +12,6 @@ module nyk_cpr_bps_metric (
   localparam VALUES = 2 * SYMBOLS;
   localparam TEST_W = `NYK_CPR_TEST_W;
   localparam LEVEL_W = `NYK_CPR_LEVEL_W;
-  localparam DISTANCE_W = LEVEL_W + 2;  // 3A
   localparam ERROR_W = TEST_W + 1;
   localparam CLIP_W = 6;
   localparam [ERROR_W-1:0] ERROR_MAX = `NYK_CPR_ERROR_MAX;
@@ -21,43 +20,42 @@ module nyk_cpr_bps_metric (
   localparam METRIC_SHIFT = 4;
   localparam METRIC_W = `NYK_CPR_METRIC_W;
 
-  integer value;
-  integer symbol;
+  integer               value;
+  integer               symbol;
 
-  // DECISION
-  reg [TEST_W-1:0] magnitude[0:VALUES-1];
-  reg [TEST_W-1:0] magnitude_reg[0:VALUES-1];
-  reg [VALUES-1:0] outer_reg;
-  reg [LEVEL_W-1:0] level_reg;
-  reg [TEST_W-1:0] word;
+  // CLIPPED ERROR
+  // The error w - sign(w) D is formed for both grid distances D = A and 3A
+  // while w is compared with 2A, so that the stage holds one add before the
+  // clip instead of three.
+  wire    [ERROR_W-1:0] inner = {{(ERROR_W - LEVEL_W) {1'b0}}, level};
+  wire    [ERROR_W-1:0] twice = {{(ERROR_W - LEVEL_W - 1) {1'b0}}, level, 1'b0};
+  wire    [ERROR_W-1:0] outer = twice + inner;
+  reg     [ TEST_W-1:0] word;
+  reg     [ERROR_W-1:0] signed_word;
+  reg     [ERROR_W-1:0] edge_sum;
+  reg     [ERROR_W-1:0] inner_error;
+  reg     [ERROR_W-1:0] outer_error;
+  reg     [ERROR_W-1:0] error;
+  reg     [ERROR_W-1:0] error_magnitude;
+  reg                   negative;
+  reg                   above;
+  reg     [ CLIP_W-1:0] clipped                                                 [0:VALUES-1];
+  reg     [ CLIP_W-1:0] clipped_reg                                             [0:VALUES-1];
 
   always @(*) begin
     for (value = 0; value < VALUES; value = value + 1) begin
       word = rotated[value*TEST_W+:TEST_W];
-      magnitude[value] = word[TEST_W-1] ? ~word + 1'b1 : word;
-    end
-  end
+      negative = word[TEST_W-1];
+      signed_word = {negative, word};
 
-  always @(posedge clk) begin
-    for (value = 0; value < VALUES; value = value + 1) begin
-      magnitude_reg[value] <= magnitude[value];
-      outer_reg[value] <= magnitude[value] > {{(TEST_W - LEVEL_W - 1) {1'b0}}, level, 1'b0};
-    end
-    level_reg <= level;
-  end
+      // |w| > 2A as w + 2A < 0 for negative w and w - 2A - 1 >= 0 otherwise
+      edge_sum = negative ? signed_word + twice : signed_word + ~twice;
+      above = (edge_sum[ERROR_W-1] == negative);
 
-  // CLIPPED ERROR
-  wire [DISTANCE_W-1:0] inner_level = {2'b00, level_reg};
-  wire [DISTANCE_W-1:0] outer_level = {1'b0, level_reg, 1'b0} + inner_level;
-  reg  [   ERROR_W-1:0] error;
-  reg  [   ERROR_W-1:0] error_magnitude;
-  reg  [    CLIP_W-1:0] clipped                                             [0:VALUES-1];
-  reg  [    CLIP_W-1:0] clipped_reg                                         [0:VALUES-1];
+      inner_error = negative ? signed_word + inner : signed_word - inner;
+      outer_error = negative ? signed_word + outer : signed_word - outer;
+      error = above ? outer_error : inner_error;
 
-  always @(*) begin
-    for (value = 0; value < VALUES; value = value + 1) begin
-      error = {1'b0, magnitude_reg[value]} -
-          {{(ERROR_W - DISTANCE_W) {1'b0}}, outer_reg[value] ? outer_level : inner_level};
       error_magnitude = error[ERROR_W-1] ? ~error + 1'b1 : error;
       if (error_magnitude > ERROR_MAX) clipped[value] = ERROR_MAX[CLIP_W-1:0];
       else clipped[value] = error_magnitude[CLIP_W-1:0];

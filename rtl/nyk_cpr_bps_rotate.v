@@ -7,7 +7,7 @@ module nyk_cpr_bps_rotate #(
     parameter integer MIRRORED = 1
 ) (
     input wire clk,
-    input wire [`NYK_CPR_PAIR_W-1:0] pair_data,  // held in c+6
+    input wire [`NYK_CPR_PAIR_W-1:0] pair_data,  // held in c+7
     output wire [(MIRRORED+1)*`NYK_CPR_TEST_PAIR_W-1:0] rotated  // held in c+8, negative angle low
 );
 
