@@ -217,6 +217,5 @@
 `define NYK_CPR_TEST_W 10         // u or v after a test rotation
 `define NYK_CPR_TEST_PAIR_W 40    // a symbol pair after a test rotation
 `define NYK_CPR_STAGE_METRIC 12   // beat metric held
-`define NYK_CPR_STAGE_SUM 23      // window sums held
 
 `endif

@@ -205,6 +205,9 @@ def run_case(binary, build_folder, name, case, timeout):
         return 0, 1
     passed, failed = int(result.group(1)), int(result.group(2))
     problems = []
+    cycles = re.search(r"RESULT cycles (\d+)", text)
+    if cycles is None or int(cycles.group(1)) != case["cycles"]:
+        problems.append("the bench did not run every cycle of the stimulus")
     if failed:
         problems.append(f"{failed} mismatches")
     if valid_estimates < case["cycles"] // 10:

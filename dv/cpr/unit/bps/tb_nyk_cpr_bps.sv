@@ -3,14 +3,14 @@
 
 module tb_nyk_cpr_bps;
 
-  logic                           clk = 1'b0;
-  logic                           rst = 1'b1;
+  logic                         clk = 1'b0;
+  logic                         rst = 1'b1;
   logic [  `NYK_CPR_PAIR_W-1:0] pair_data = '0;
-  logic                           pair_valid = 1'b0;
+  logic                         pair_valid = 1'b0;
   logic [ `NYK_CPR_LEVEL_W-1:0] level = `NYK_CPR_LEVEL_RESET;
   logic [`NYK_CPR_WINDOW_W-1:0] window = `NYK_CPR_WINDOW_RESET;
   wire  [ `NYK_CPR_INDEX_W-1:0] estimate;
-  wire                            estimate_valid;
+  wire                          estimate_valid;
 
   always #5 clk = ~clk;
 
@@ -65,7 +65,7 @@ module tb_nyk_cpr_bps;
     failed = 0;
     reported = 0;
     cycle = 0;
-    while (!$feof(file)) begin
+    forever begin
       fields = $fscanf(
           file,
           "%d %d %h %h %h %d %d %d %h\n",
@@ -79,6 +79,7 @@ module tb_nyk_cpr_bps;
           check_estimate,
           expected_estimate
       );
+      if (fields == -1) break;
       if (fields != 9) $fatal(1, "bad stimulus line at cycle %0d", cycle);
       @(negedge clk);
       if (check_valid) compare("estimate_valid", int'(estimate_valid), int'(expected_valid));
