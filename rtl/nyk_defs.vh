@@ -217,4 +217,9 @@
 `define NYK_CPR_SINE_ADDR_W 9     // quarter-wave table address, 0..256
 `define NYK_CPR_ANGLE_W 6         // rotation angle a, 1/64 turn
 
+// CARRIER-PHASE RECOVERY: PHASE SEARCH
+`define NYK_CPR_TEST_W 10         // u or v after a test rotation
+`define NYK_CPR_TEST_PAIR_W 40    // a symbol pair after a test rotation
+`define NYK_CPR_STAGE_METRIC 12   // beat metric held
+
 `endif
