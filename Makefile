@@ -6,6 +6,10 @@ BUILD_DIR  := build
 JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 PYTHON     ?= python3
 
+# Carrier-phase recovery
+CPR_TOP    := nyk_cpr
+CPR_LIST   ?= rtl/nyk_cpr.f
+
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
@@ -31,6 +35,21 @@ lint-slang:
 	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_$$build.log || exit 1; \
 	done
 
+.PHONY: lint-cpr-verilator lint-cpr-slang elab-cpr
+
+lint: lint-cpr-verilator lint-cpr-slang
+
+lint-cpr-verilator:
+	@echo "verilator -Wall $(CPR_TOP)"
+	@verilator --lint-only -Wall --top-module $(CPR_TOP) -f $(CPR_LIST)
+
+lint-cpr-slang:
+	@mkdir -p $(BUILD_DIR)
+	@echo "slang $(CPR_TOP)"
+	@slang --top $(CPR_TOP) -Wextra --error-limit=50 -f $(CPR_LIST) > $(BUILD_DIR)/slang_cpr.log 2>&1; \
+	  status=$$?; cat $(BUILD_DIR)/slang_cpr.log; \
+	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_cpr.log
+
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
@@ -46,6 +65,12 @@ elab:
 	  echo "elab $$build"; \
 	  $(call ELAB_CMD,$(TOP),rtl/nyk_fec_$$build.f) || exit 1; \
 	done
+
+elab: elab-cpr
+
+elab-cpr:
+	@echo "elab $(CPR_TOP)"
+	@$(call ELAB_CMD,$(CPR_TOP),$(CPR_LIST))
 
 # MODELS OUTSIDE CI
 model:
