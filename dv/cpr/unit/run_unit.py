@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Build a carrier-phase recovery unit bench, then prepare, simulate and check one case."""
 import argparse
+import fcntl
 import os
 import subprocess
 import sys
@@ -16,6 +17,17 @@ def build(unit):
     os.makedirs(folder, exist_ok=True)
     files = [os.path.join(ROOT, "rtl", name) for name in UNITS[unit]]
     files.append(os.path.join(HERE, unit, f"tb_nyk_cpr_{unit}.sv"))
+    binary = os.path.join(folder, "obj", f"Vtb_nyk_cpr_{unit}")
+    inputs = files + [os.path.join(ROOT, "rtl", "nyk_defs.vh"), os.path.abspath(__file__)]
+    with open(os.path.join(folder, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        newest = max(os.path.getmtime(path) for path in inputs)
+        if not os.path.exists(binary) or os.path.getmtime(binary) < newest:
+            compile_bench(unit, folder, files)
+    return binary
+
+
+def compile_bench(unit, folder, files):
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
                "-Wno-lint", "-Wno-style", "--top-module", f"tb_nyk_cpr_{unit}",
                "-I" + os.path.join(ROOT, "rtl"), "--Mdir", os.path.join(folder, "obj"),
@@ -26,7 +38,6 @@ def build(unit):
         with open(os.path.join(folder, "build.log")) as log:
             print(log.read()[-4000:])
         raise SystemExit(f"FAIL: build of tb_nyk_cpr_{unit} failed")
-    return os.path.join(folder, "obj", f"Vtb_nyk_cpr_{unit}")
 
 
 def main():
