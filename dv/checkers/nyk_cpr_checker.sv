@@ -309,12 +309,17 @@ module nyk_cpr_checker (
   )) decision_valid && fix_y != 2'd0 && !event_candidate |-> mark_slip_y && event_slip_y)
   else $error("a correction of Y without its slip");
 
-  a_slip_mark_fixes :
+  a_slip_mark_x :
   assert property (@(posedge clk) disable iff ($sampled(
       rst
-  )) (mark_slip_x |-> decision_valid && fix_x != 2'd0)
-      and(mark_slip_y |-> decision_valid && fix_y != 2'd0))
-  else $error("a slip mark without its correction");
+  )) mark_slip_x |-> decision_valid && fix_x != 2'd0)
+  else $error("a slip mark of X without its correction");
+
+  a_slip_mark_y :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) mark_slip_y |-> decision_valid && fix_y != 2'd0)
+  else $error("a slip mark of Y without its correction");
 
   a_candidate_in_hunt :
   assert property (@(posedge clk) disable iff ($sampled(

@@ -115,12 +115,19 @@ module nyk_cpr_csr_checker (
   ))
   else $error("read response dropped or changed before rready");
 
-  a_resp_legal :
+  // Each property below has one implication, because Verilator drops the
+  // disable condition of properties joined by and.
+  a_bresp_legal :
   assert property (@(posedge clk) disable iff ($sampled(
       rst
-  )) (s_axil_bvalid |-> s_axil_bresp[0] == 1'b0 && s_axil_bresp != 2'b11)
-      and(s_axil_rvalid |-> s_axil_rresp[0] == 1'b0 && s_axil_rresp != 2'b11))
-  else $error("response other than OKAY or SLVERR");
+  )) s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == RESP_SLVERR)
+  else $error("write response other than OKAY or SLVERR");
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) s_axil_rvalid |-> s_axil_rresp == 2'b00 || s_axil_rresp == RESP_SLVERR)
+  else $error("read response other than OKAY or SLVERR");
 
   a_unmapped_read_zero :
   assert property (@(posedge clk) disable iff ($sampled(
@@ -234,13 +241,23 @@ module nyk_cpr_csr_checker (
 
   // Reset is also sampled here, because disable iff reads its current value
   // and the readies are low through reset.
-  a_idle_accepts :
+  a_idle_read_accepts :
   assert property (@(posedge clk) disable iff ($sampled(
       rst
-  )) (!rst && reads_open == 2'd0 |-> s_axil_arready)
-      and(!rst && addresses_open == 2'd0 |-> s_axil_awready)
-      and(!rst && data_open == 2'd0 |-> s_axil_wready))
-  else $error("idle channel not ready");
+  )) !rst && reads_open == 2'd0 |-> s_axil_arready)
+  else $error("idle read channel not ready");
+
+  a_idle_address_accepts :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) !rst && addresses_open == 2'd0 |-> s_axil_awready)
+  else $error("idle write address channel not ready");
+
+  a_idle_data_accepts :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) !rst && data_open == 2'd0 |-> s_axil_wready)
+  else $error("idle write data channel not ready");
 
   // SETTINGS
   a_settings_legal :
