@@ -1,0 +1,377 @@
+"""Targets of the carrier-phase recovery checked from a run folder's traces.
+
+The transmitted line and the scripted channel give what the block must
+achieve frame by frame: latency and throughput, acquisition, marks, slip
+corrections, frequency settling and counters. The bit-exact comparison with
+the model is a separate script.
+"""
+import json
+import os
+import sys
+
+LATENCY = 64
+SYMBOL_RATE = 1.2e9
+WORD_KEPT = ("normal", "cw_first_bad", "cw_second_bad", "align_random_x", "align_random_y")
+ALIGN_KEPT = ("normal", "cw_bad", "cw_first_bad", "cw_second_bad", "cw_old")
+ACQUIRED, HEADER, HEADER_SLOT, SLIP_X, SLIP_Y = (1 << bit for bit in range(5))
+COUNTER_NAMES = {0x100: "CANDIDATES", 0x104: "ACQUISITIONS", 0x108: "HEADERS_FOUND",
+                 0x10C: "HEADERS_MISSED", 0x110: "CONTROL_WORDS_FAILED", 0x114: "SLIPS_X",
+                 0x118: "SLIPS_Y", 0x11C: "LOCKS_LOST"}
+
+
+def signed8(value):
+    return value - 256 if value & 0x80 else value
+
+
+def signed22(value):
+    value &= 0x3FFFFF
+    return value - (1 << 22) if value & 0x200000 else value
+
+
+class Run:
+    def __init__(self, folder):
+        self.folder = folder
+        self.rst = []
+        self.in_valid = []
+        with open(os.path.join(folder, "cpr_in.trc")) as handle:
+            for line in handle:
+                fields = line.split()
+                self.rst.append(int(fields[1]))
+                self.in_valid.append(int(fields[2]))
+        self.out_valid = []
+        self.out_data = []
+        self.out_user = []
+        with open(os.path.join(folder, "cpr_out.trc")) as handle:
+            for line in handle:
+                fields = line.split()
+                self.out_valid.append(int(fields[1]))
+                self.out_data.append(int(fields[2], 16))
+                self.out_user.append(int(fields[3], 16))
+        self.cycles = min(len(self.rst), len(self.out_valid))
+        self.beat_cycle = {}
+        self.beat_bits = {}
+        with open(os.path.join(folder, "cpr_line.trc")) as handle:
+            for line in handle:
+                cycle, beat, bits = line.split()
+                self.beat_cycle[int(beat)] = int(cycle)
+                self.beat_bits[int(beat)] = int(bits, 16)
+        self.frames = []
+        with open(os.path.join(folder, "cpr_frames.trc")) as handle:
+            for line in handle:
+                fields = line.split()
+                self.frames.append({
+                    "index": int(fields[0]), "start": int(fields[1]),
+                    "symbols": int(fields[2]), "rate": int(fields[3]),
+                    "fill": int(fields[7]), "mode": fields[8]})
+        self.events = []
+        with open(os.path.join(folder, "cpr_chan.trc")) as handle:
+            for line in handle:
+                fields = line.split()
+                self.events.append({"cycle": int(fields[0]), "position": int(fields[1]),
+                                    "kind": fields[2], "polarization": fields[3],
+                                    "value": float(fields[4])})
+        self.transfers = []
+        with open(os.path.join(folder, "cpr_axi.trc")) as handle:
+            for line in handle:
+                fields = line.split()
+                self.transfers.append((int(fields[0]), fields[1], int(fields[2], 16),
+                                       int(fields[3], 16), int(fields[-1])))
+        self.segments = self.find_segments()
+
+    def find_segments(self):
+        """(first cycle after a reset, first cycle of the next reset or the end)."""
+        segments = []
+        start = None
+        for cycle in range(self.cycles):
+            if self.rst[cycle]:
+                if start is not None:
+                    segments.append((start, cycle))
+                    start = None
+            elif start is None:
+                start = cycle
+        if start is not None:
+            segments.append((start, self.cycles))
+        return segments
+
+    def segment_of(self, cycle):
+        for index, (first, end) in enumerate(self.segments):
+            if first <= cycle < end:
+                return index
+        return None
+
+    def frame_first_cycle(self, frame):
+        return self.beat_cycle.get(frame["start"] // 4)
+
+    def frame_last_cycle(self, frame):
+        return self.beat_cycle.get((frame["start"] + frame["symbols"] - 1) // 4)
+
+    def frame_in_segment(self, frame, segment):
+        """The whole frame enters after the reset and leaves before the next one."""
+        first, end = self.segments[segment]
+        begin = self.frame_first_cycle(frame)
+        last = self.frame_last_cycle(frame)
+        return (begin is not None and last is not None and begin >= first
+                and last + LATENCY < end)
+
+    def symbol_errors(self, frame, level):
+        """Hard-decision symbol errors of each polarization over a frame."""
+        errors = [0, 0]
+        total = [0, 0]
+        for position in range(frame["start"], frame["start"] + frame["symbols"]):
+            beat, slot = divmod(position, 4)
+            cycle = self.beat_cycle[beat] + LATENCY
+            if cycle >= self.cycles or not self.out_valid[cycle]:
+                continue
+            sent = (self.beat_bits[beat] >> (4 * slot)) & 0xF
+            data = self.out_data[cycle] >> (16 * slot)
+            i = signed8(data & 0xFF)
+            q = signed8((data >> 8) & 0xFF)
+            seen = (int(i < 0) | int(abs(i) > 2 * level) << 1 | int(q < 0) << 2
+                    | int(abs(q) > 2 * level) << 3)
+            polarization = (position - frame["start"]) % 2
+            total[polarization] += 1
+            errors[polarization] += int(seen != sent)
+        return errors, total
+
+
+def step_slips(run, acquire):
+    """Quarter-turn steps after acquisition give a slip mark on the next header."""
+    slips = {}
+    for event in run.events:
+        if event["kind"] != "step":
+            continue
+        turns = event["value"] % 1.0
+        if min(abs(turns - k) for k in (0.25, 0.5, 0.75)) > 1e-9:
+            continue
+        later = [f for f in run.frames if f["start"] > event["position"]]
+        if not later or later[0]["index"] < min(acquire, default=1 << 30) + 1:
+            continue
+        for polarization in ("x", "y"):
+            if event["polarization"] in (polarization, "xy"):
+                slips.setdefault(later[0]["index"], set()).add(polarization)
+    return slips
+
+
+def check_run(folder, case, log):
+    """Every target of the case, as a list of failure lines."""
+    run = Run(folder)
+    expect = case.get("expect", {})
+    failures = []
+
+    def fail(message):
+        failures.append(message)
+        log("target: " + message)
+
+    # LATENCY AND THROUGHPUT
+    history = []
+    mismatches = 0
+    for cycle in range(run.cycles):
+        expected = (cycle >= LATENCY and run.in_valid[cycle - LATENCY]
+                    and not any(run.rst[cycle - LATENCY:cycle + 1]))
+        if bool(run.out_valid[cycle]) != bool(expected):
+            mismatches += 1
+            if mismatches <= 3:
+                fail(f"cycle {cycle}: m_sym_valid {run.out_valid[cycle]}, expected {int(expected)}")
+        if not run.out_valid[cycle] and (run.out_data[cycle] or run.out_user[cycle]):
+            fail(f"cycle {cycle}: invalid beat with data or sideband")
+        history.append(expected)
+    if mismatches:
+        fail(f"{mismatches} cycles with m_sym_valid off the input by 64 cycles")
+    if not any(history):
+        fail("no valid output beat")
+    if not run.in_valid or not any(run.in_valid):
+        fail("no valid input beat")
+
+    # FRAME BY FRAME
+    level = case.get("level", 32) * (case.get("chan", {}).get("level", 1.0)
+                                      if not isinstance(case.get("chan", {}).get("level"), list)
+                                      else 1.0)
+    limit = expect.get("ser_limit", 0.1)
+    lost = set(expect.get("lost", []))
+    acquire = list(expect.get("acquire", []))
+    if not acquire and not expect.get("no_acquire"):
+        for segment in range(len(run.segments)):
+            candidates = [f["index"] for f in run.frames
+                          if run.frame_in_segment(f, segment) and f["mode"] in WORD_KEPT
+                          and f["mode"] in ALIGN_KEPT]
+            if candidates:
+                acquire.append(candidates[0])
+    right = {}
+    for frame in run.frames:
+        segment = None
+        for index in range(len(run.segments)):
+            if run.frame_in_segment(frame, index):
+                segment = index
+        if segment is None:
+            continue
+        errors, total = run.symbol_errors(frame, level)
+        if min(total) == 0:
+            continue
+        right[frame["index"]] = all(e <= limit * t for e, t in zip(errors, total))
+    if expect.get("frames", True) and not expect.get("no_acquire"):
+        for segment, first in enumerate(acquire):
+            end = acquire[segment + 1] if segment + 1 < len(acquire) else 1 << 30
+            checked = [n for n in sorted(right) if first <= n < end and n not in lost]
+            wrong = [n for n in checked if not right[n]]
+            if first not in right:
+                fail(f"acquisition frame {first} is not complete in the run")
+            if wrong:
+                fail(f"frames {wrong} from acquisition at frame {first} leave with wrong "
+                     "hard decisions")
+            log(f"frames {first}..{max(checked, default=first)}: {len(checked) - len(wrong)} of "
+                f"{len(checked)} right, lost {sorted(lost & set(right))}")
+        before = [n for n in sorted(right) if acquire and n < acquire[0] and right[n]]
+        if before and expect.get("wrong_before", False):
+            fail(f"frames {before} before acquisition already right")
+
+    # MARKS
+    marks = {}
+    for cycle in range(run.cycles):
+        user = run.out_user[cycle]
+        if user & (HEADER | SLIP_X | SLIP_Y | HEADER_SLOT):
+            marks[cycle] = user
+    frame_at = {}
+    for frame in run.frames:
+        first = run.frame_first_cycle(frame)
+        if first is not None:
+            frame_at[first + LATENCY] = frame
+    for cycle, user in marks.items():
+        frame = frame_at.get(cycle)
+        if not user & HEADER:
+            fail(f"cycle {cycle}: sideband {user:02x} without HEADER")
+        elif frame is None:
+            fail(f"cycle {cycle}: HEADER on a beat that starts no frame")
+        elif bool(user & HEADER_SLOT) != (frame["start"] % 4 == 2):
+            fail(f"cycle {cycle}: HEADER_SLOT wrong for frame {frame['index']}")
+    slips = {int(k): set(v) for k, v in expect.get("slips", {}).items()} if "slips" in expect \
+        else step_slips(run, acquire)
+    no_header = set(expect.get("no_header", []))
+    if expect.get("header_marks", True) and not expect.get("no_acquire"):
+        for segment, first in enumerate(acquire):
+            end = acquire[segment + 1] if segment + 1 < len(acquire) else 1 << 30
+            for frame in run.frames:
+                if not first <= frame["index"] < end or frame["index"] in no_header:
+                    continue
+                if frame["mode"] not in ALIGN_KEPT or frame["index"] not in right:
+                    continue
+                cycle = run.frame_first_cycle(frame) + LATENCY
+                if not marks.get(cycle, 0) & HEADER:
+                    fail(f"frame {frame['index']}: no HEADER mark in cycle {cycle}")
+    seen_slips = {}
+    for cycle, user in marks.items():
+        frame = frame_at.get(cycle)
+        for bit, polarization in ((SLIP_X, "x"), (SLIP_Y, "y")):
+            if user & bit and frame is not None:
+                seen_slips.setdefault(frame["index"], set()).add(polarization)
+    if seen_slips != slips:
+        fail(f"slip marks {format_slips(seen_slips)}, expected {format_slips(slips)}")
+    else:
+        log(f"slip marks as expected: {format_slips(slips)}")
+
+    # ACQUIRED
+    acquired_cycles = [c for c in range(run.cycles) if run.out_user[c] & ACQUIRED]
+    if expect.get("no_acquire"):
+        if acquired_cycles:
+            fail(f"ACQUIRED set in cycle {acquired_cycles[0]} on a stream without frames")
+        else:
+            log("ACQUIRED never set")
+    elif expect.get("frames", True):
+        confirm = expect.get("confirm", [first + 1 for first in acquire])
+        for segment, frame_index in enumerate(confirm):
+            frame = next((f for f in run.frames if f["index"] == frame_index), None)
+            if frame is None or run.frame_first_cycle(frame) is None:
+                fail(f"confirming frame {frame_index} not in the run")
+                continue
+            rise = run.frame_first_cycle(frame) + LATENCY
+            owner = run.segment_of(rise)
+            if owner is None:
+                fail(f"confirming frame {frame_index} leaves outside every segment")
+                continue
+            first, end = run.segments[owner]
+            until = end
+            if "acquired_until" in expect:
+                lost_frame = next(f for f in run.frames
+                                  if f["index"] == expect["acquired_until"][segment])
+                until = run.frame_first_cycle(lost_frame) + LATENCY
+            wrong = [c for c in range(first, end) if run.out_valid[c]
+                     and bool(run.out_user[c] & ACQUIRED) != (rise <= c < until)]
+            if wrong:
+                fail(f"ACQUIRED differs from the confirmation at frame {frame_index} "
+                     f"(cycle {rise}) in {len(wrong)} beats, first in cycle {wrong[0]}")
+            else:
+                log(f"ACQUIRED from cycle {rise} (frame {frame_index})")
+
+    # FREQUENCY
+    settle = expect.get("frequency")
+    if settle:
+        check_frequency(run, settle, fail, log)
+
+    # REGISTERS
+    last = {}
+    for cycle, kind, address, data, response in run.transfers:
+        if kind == "R" and response == 0:
+            last[address] = data
+    for name, value in expect.get("counters", {}).items():
+        address = next((a for a, n in COUNTER_NAMES.items() if n == name), None)
+        if address not in last:
+            fail(f"counter {name} never read")
+        elif last[address] != value:
+            fail(f"counter {name} read {last[address]}, expected {value}")
+    if "final_state" in expect:
+        if 0x01C not in last:
+            fail("STATUS never read")
+        elif last[0x01C] & 3 != expect["final_state"]:
+            fail(f"STATE {last[0x01C] & 3} at the last read, expected {expect['final_state']}")
+    reads = sum(1 for t in run.transfers if t[1] == "R")
+    if reads == 0:
+        fail("no register read in the run")
+    return failures
+
+
+def format_slips(slips):
+    return ", ".join(f"frame {k} {''.join(sorted(v))}" for k, v in sorted(slips.items())) or "none"
+
+
+def check_frequency(run, settle, fail, log):
+    """FREQUENCY reads a settling time after each offset change are within the tolerance."""
+    within = settle.get("within", 20000)
+    tolerance = settle.get("tolerance_hz", 3e5)
+    changes = [(e["cycle"], e["value"]) for e in run.events if e["kind"] == "frequency"]
+    starts = [first for first, _ in run.segments]
+    checked = 0
+    worst = 0.0
+    for cycle, kind, address, data, response in run.transfers:
+        if kind != "R" or address != 0x018:
+            continue
+        truth = 0.0
+        reference = 0
+        for at, value in changes:
+            if at <= cycle:
+                truth = value
+                reference = max(reference, at)
+        reference = max([reference] + [s for s in starts if s <= cycle])
+        if cycle - reference < within:
+            continue
+        seen = signed22(data) * SYMBOL_RATE / (1 << 22)
+        checked += 1
+        worst = max(worst, abs(seen - truth))
+        if abs(seen - truth) > tolerance:
+            fail(f"cycle {cycle}: FREQUENCY {seen / 1e3:.1f} kHz, channel {truth / 1e3:.1f} kHz, "
+                 f"{cycle - reference} cycles after the change")
+    if checked == 0:
+        fail("no FREQUENCY read after the settling time")
+    else:
+        log(f"frequency settled: {checked} reads, worst error {worst / 1e3:.1f} kHz")
+
+
+def main():
+    folder = sys.argv[1]
+    with open(os.path.join(folder, "cpr_case.json")) as handle:
+        case = json.load(handle)
+    failures = check_run(folder, case, print)
+    print("targets " + ("passed" if not failures else f"FAILED ({len(failures)})"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
