@@ -6,12 +6,12 @@ corrections, frequency settling and counters. The bit-exact comparison with
 the model is a separate script.
 """
 import json
+import math
 import os
 import sys
 
 LATENCY = 64
 SYMBOL_RATE = 1.2e9
-WORD_KEPT = ("normal", "cw_first_bad", "cw_second_bad", "align_random_x", "align_random_y")
 ALIGN_KEPT = ("normal", "cw_bad", "cw_first_bad", "cw_second_bad", "cw_old")
 ACQUIRED, HEADER, HEADER_SLOT, SLIP_X, SLIP_Y = (1 << bit for bit in range(5))
 COUNTER_NAMES = {0x100: "CANDIDATES", 0x104: "ACQUISITIONS", 0x108: "HEADERS_FOUND",
@@ -48,13 +48,19 @@ class Run:
                 self.out_data.append(int(fields[2], 16))
                 self.out_user.append(int(fields[3], 16))
         self.cycles = min(len(self.rst), len(self.out_valid))
+        self.in_data = []
+        with open(os.path.join(folder, "cpr_in.trc")) as handle:
+            for line in handle:
+                self.in_data.append(int(line.split()[3], 16))
         self.beat_cycle = {}
         self.beat_bits = {}
+        self.beat_phase = {}
         with open(os.path.join(folder, "cpr_line.trc")) as handle:
             for line in handle:
-                cycle, beat, bits = line.split()
-                self.beat_cycle[int(beat)] = int(cycle)
-                self.beat_bits[int(beat)] = int(bits, 16)
+                fields = line.split()
+                self.beat_cycle[int(fields[1])] = int(fields[0])
+                self.beat_bits[int(fields[1])] = int(fields[2], 16)
+                self.beat_phase[int(fields[1])] = [float(f) for f in fields[3:7]]
         self.frames = []
         with open(os.path.join(folder, "cpr_frames.trc")) as handle:
             for line in handle:
@@ -113,6 +119,9 @@ class Run:
         return (begin is not None and last is not None and begin >= first
                 and last + LATENCY < end)
 
+    def frame_in_any_segment(self, frame):
+        return any(self.frame_in_segment(frame, s) for s in range(len(self.segments)))
+
     def symbol_errors(self, frame, level):
         """Hard-decision symbol errors of each polarization over a frame."""
         errors = [0, 0]
@@ -134,22 +143,78 @@ class Run:
         return errors, total
 
 
-def step_slips(run, acquire):
-    """Quarter-turn steps after acquisition give a slip mark on the next header."""
+def crc16(payload):
+    register = 0xFFFF
+    for bit in range(16):
+        feedback = ((payload >> bit) & 1) ^ (register >> 15)
+        register = (register << 1) & 0xFFFF
+        if feedback:
+            register ^= 0x1021
+    return register ^ 0x5A5A
+
+
+def word_valid(word):
+    return (crc16(word & 0xFFFF) == word >> 16 and word & 0xF <= 8 and (word >> 4) & 0xF <= 8
+            and (word >> 10) & 0xF <= 8)
+
+
+def received_word(run, frame, level):
+    """The control word of a header read from the block's input, turned back by
+    the true channel phase, with the specification's soft values and order."""
+    soft = []
+    for offset in range(16, 32):
+        position = frame["start"] + offset
+        beat, slot = divmod(position, 4)
+        if beat not in run.beat_cycle:
+            return False
+        data = run.in_data[run.beat_cycle[beat]] >> (16 * slot)
+        i = signed8(data & 0xFF)
+        q = signed8((data >> 8) & 0xFF)
+        angle = -2 * math.pi * run.beat_phase[beat][slot]
+        x = i * math.cos(angle) - q * math.sin(angle)
+        y = i * math.sin(angle) + q * math.cos(angle)
+        soft += [x, 2 * level - abs(x), y, 2 * level - abs(y)]
+    first = soft[:32]
+    second = soft[32:]
+    combined = [a + b for a, b in zip(first, second)]
+    for values in (combined, first, second):
+        word = sum(1 << j for j, value in enumerate(values) if value < 0)
+        if word_valid(word):
+            return True
+    return False
+
+
+def slip_plan(run, level, acquire):
+    """Quarter-turn steps after acquisition: the correcting header of each and the
+    frames lost to it. A header corrects a slip when its position is known (the
+    word before it was accepted) or when its own word is valid."""
     slips = {}
+    lost = set()
+    valid = {f["index"]: f["mode"] in ALIGN_KEPT and received_word(run, f, level)
+             for f in run.frames}
     for event in run.events:
         if event["kind"] != "step":
             continue
         turns = event["value"] % 1.0
         if min(abs(turns - k) for k in (0.25, 0.5, 0.75)) > 1e-9:
             continue
-        later = [f for f in run.frames if f["start"] > event["position"]]
+        later = [f for f in run.frames if f["start"] >= event["position"]]
         if not later or later[0]["index"] < min(acquire, default=1 << 30) + 1:
             continue
+        correcting = None
+        for frame in later:
+            index = frame["index"]
+            if frame["mode"] in ALIGN_KEPT and (valid.get(index - 1) or valid[index]):
+                correcting = index
+                break
+        if correcting is None:
+            continue
+        lost.update(range(later[0]["index"] - (later[0]["start"] > event["position"]),
+                          correcting))
         for polarization in ("x", "y"):
             if event["polarization"] in (polarization, "xy"):
-                slips.setdefault(later[0]["index"], set()).add(polarization)
-    return slips
+                slips.setdefault(correcting, set()).add(polarization)
+    return slips, lost
 
 
 def check_run(folder, case, log):
@@ -162,53 +227,101 @@ def check_run(folder, case, log):
         failures.append(message)
         log("target: " + message)
 
-    # LATENCY AND THROUGHPUT
-    history = []
-    mismatches = 0
-    for cycle in range(run.cycles):
-        expected = (cycle >= LATENCY and run.in_valid[cycle - LATENCY]
-                    and not any(run.rst[cycle - LATENCY:cycle + 1]))
-        if bool(run.out_valid[cycle]) != bool(expected):
-            mismatches += 1
-            if mismatches <= 3:
-                fail(f"cycle {cycle}: m_sym_valid {run.out_valid[cycle]}, expected {int(expected)}")
-        if not run.out_valid[cycle] and (run.out_data[cycle] or run.out_user[cycle]):
-            fail(f"cycle {cycle}: invalid beat with data or sideband")
-        history.append(expected)
-    if mismatches:
-        fail(f"{mismatches} cycles with m_sym_valid off the input by 64 cycles")
-    if not any(history):
-        fail("no valid output beat")
-    if not run.in_valid or not any(run.in_valid):
-        fail("no valid input beat")
+    check_stream(run, fail)
+    frames_checked = expect.get("frames", True) and not expect.get("no_acquire")
+    chan_level = case.get("chan", {}).get("level", 1.0)
+    level = case.get("level", 32) * (chan_level if not isinstance(chan_level, list) else 1.0)
 
-    # FRAME BY FRAME
-    level = case.get("level", 32) * (case.get("chan", {}).get("level", 1.0)
-                                      if not isinstance(case.get("chan", {}).get("level"), list)
-                                      else 1.0)
-    limit = expect.get("ser_limit", 0.1)
-    lost = set(expect.get("lost", []))
+    # ACQUISITION FRAMES
+    # The first header of each segment whose word is valid as received
     acquire = list(expect.get("acquire", []))
     if not acquire and not expect.get("no_acquire"):
         for segment in range(len(run.segments)):
             candidates = [f["index"] for f in run.frames
-                          if run.frame_in_segment(f, segment) and f["mode"] in WORD_KEPT
-                          and f["mode"] in ALIGN_KEPT]
+                          if run.frame_in_segment(f, segment) and f["mode"] in ALIGN_KEPT
+                          and received_word(run, f, level)]
             if candidates:
                 acquire.append(candidates[0])
+    log(f"acquisition expected at frames {acquire}")
+    planned_slips, planned_lost = slip_plan(run, level, acquire)
+    free = set()
+    for first, last in expect.get("free", []):
+        free.update(range(first, last + 1))
+    if "free_until" in expect:
+        free.update(f["index"] for f in run.frames
+                    if (run.frame_first_cycle(f) or 0) < expect["free_until"])
+
+    # MARKS
+    marks = {c: u for c, u in enumerate(run.out_user[:run.cycles])
+             if u & (HEADER | HEADER_SLOT | SLIP_X | SLIP_Y)}
+    frame_at = {}
+    for frame in run.frames:
+        first = run.frame_first_cycle(frame)
+        if first is not None:
+            frame_at[first + LATENCY] = frame
+    for cycle, user in sorted(marks.items()):
+        frame = frame_at.get(cycle)
+        if not user & HEADER:
+            fail(f"cycle {cycle}: sideband {user:02x} without HEADER")
+        elif frame is None:
+            if not expect.get("stray_headers"):
+                fail(f"cycle {cycle}: HEADER on a beat that starts no frame")
+        elif bool(user & HEADER_SLOT) != (frame["start"] % 4 == 2):
+            fail(f"cycle {cycle}: HEADER_SLOT wrong for frame {frame['index']}")
+    seen_slips = {}
+    for cycle, user in marks.items():
+        frame = frame_at.get(cycle)
+        for bit, polarization in ((SLIP_X, "x"), (SLIP_Y, "y")):
+            if user & bit and frame is not None and frame["index"] not in free:
+                seen_slips.setdefault(frame["index"], set()).add(polarization)
+    if expect.get("slips") == "any":
+        quiet = expect.get("no_slip_after")
+        late = [n for n in seen_slips if quiet is not None
+                and run.frame_first_cycle(run.frames[n]) >= quiet]
+        if late:
+            fail(f"slip marks on frames {sorted(late)} after cycle {quiet}")
+        log(f"slip marks: {format_slips(seen_slips)}")
+        # a slip inside a frame costs that frame, corrected from the next header
+        lost_to_slips = {n - 1 for n in seen_slips}
+    else:
+        if "slips" in expect:
+            slips = {int(k): set(v) for k, v in expect["slips"].items()}
+        else:
+            slips = planned_slips
+        if seen_slips != slips:
+            fail(f"slip marks {format_slips(seen_slips)}, expected {format_slips(slips)}")
+        else:
+            log(f"slip marks as expected: {format_slips(slips)}")
+        lost_to_slips = set()
+    no_header = set(expect.get("no_header", []))
+    if expect.get("header_marks", True) and frames_checked:
+        for segment, first in enumerate(acquire):
+            end = acquire[segment + 1] if segment + 1 < len(acquire) else 1 << 30
+            for frame in run.frames:
+                index = frame["index"]
+                if not first <= index < end or index in no_header or index in free:
+                    continue
+                if frame["mode"] not in ALIGN_KEPT or not run.frame_in_any_segment(frame):
+                    continue
+                cycle = run.frame_first_cycle(frame) + LATENCY
+                if not marks.get(cycle, 0) & HEADER:
+                    fail(f"frame {index}: no HEADER mark in cycle {cycle}")
+        for index in no_header:
+            frame = run.frames[index]
+            if marks.get(run.frame_first_cycle(frame) + LATENCY, 0) & HEADER:
+                fail(f"frame {index}: HEADER mark where the header must pass unmarked")
+
+    # FRAME BY FRAME
+    limit = expect.get("ser_limit", 0.1)
+    lost = set(expect["lost"] if "lost" in expect else planned_lost) | free | lost_to_slips
     right = {}
     for frame in run.frames:
-        segment = None
-        for index in range(len(run.segments)):
-            if run.frame_in_segment(frame, index):
-                segment = index
-        if segment is None:
+        if not run.frame_in_any_segment(frame):
             continue
         errors, total = run.symbol_errors(frame, level)
-        if min(total) == 0:
-            continue
-        right[frame["index"]] = all(e <= limit * t for e, t in zip(errors, total))
-    if expect.get("frames", True) and not expect.get("no_acquire"):
+        if min(total) > 0:
+            right[frame["index"]] = all(e <= limit * t for e, t in zip(errors, total))
+    if frames_checked:
         for segment, first in enumerate(acquire):
             end = acquire[segment + 1] if segment + 1 < len(acquire) else 1 << 30
             checked = [n for n in sorted(right) if first <= n < end and n not in lost]
@@ -218,93 +331,18 @@ def check_run(folder, case, log):
             if wrong:
                 fail(f"frames {wrong} from acquisition at frame {first} leave with wrong "
                      "hard decisions")
-            log(f"frames {first}..{max(checked, default=first)}: {len(checked) - len(wrong)} of "
-                f"{len(checked)} right, lost {sorted(lost & set(right))}")
-        before = [n for n in sorted(right) if acquire and n < acquire[0] and right[n]]
-        if before and expect.get("wrong_before", False):
-            fail(f"frames {before} before acquisition already right")
-
-    # MARKS
-    marks = {}
-    for cycle in range(run.cycles):
-        user = run.out_user[cycle]
-        if user & (HEADER | SLIP_X | SLIP_Y | HEADER_SLOT):
-            marks[cycle] = user
-    frame_at = {}
-    for frame in run.frames:
-        first = run.frame_first_cycle(frame)
-        if first is not None:
-            frame_at[first + LATENCY] = frame
-    for cycle, user in marks.items():
-        frame = frame_at.get(cycle)
-        if not user & HEADER:
-            fail(f"cycle {cycle}: sideband {user:02x} without HEADER")
-        elif frame is None:
-            fail(f"cycle {cycle}: HEADER on a beat that starts no frame")
-        elif bool(user & HEADER_SLOT) != (frame["start"] % 4 == 2):
-            fail(f"cycle {cycle}: HEADER_SLOT wrong for frame {frame['index']}")
-    slips = {int(k): set(v) for k, v in expect.get("slips", {}).items()} if "slips" in expect \
-        else step_slips(run, acquire)
-    no_header = set(expect.get("no_header", []))
-    if expect.get("header_marks", True) and not expect.get("no_acquire"):
-        for segment, first in enumerate(acquire):
-            end = acquire[segment + 1] if segment + 1 < len(acquire) else 1 << 30
-            for frame in run.frames:
-                if not first <= frame["index"] < end or frame["index"] in no_header:
-                    continue
-                if frame["mode"] not in ALIGN_KEPT or frame["index"] not in right:
-                    continue
-                cycle = run.frame_first_cycle(frame) + LATENCY
-                if not marks.get(cycle, 0) & HEADER:
-                    fail(f"frame {frame['index']}: no HEADER mark in cycle {cycle}")
-    seen_slips = {}
-    for cycle, user in marks.items():
-        frame = frame_at.get(cycle)
-        for bit, polarization in ((SLIP_X, "x"), (SLIP_Y, "y")):
-            if user & bit and frame is not None:
-                seen_slips.setdefault(frame["index"], set()).add(polarization)
-    if seen_slips != slips:
-        fail(f"slip marks {format_slips(seen_slips)}, expected {format_slips(slips)}")
-    else:
-        log(f"slip marks as expected: {format_slips(slips)}")
+            log(f"frames {first}..{max(checked, default=first)}: {len(checked) - len(wrong)} "
+                f"of {len(checked)} right, not checked {sorted(lost & set(right))}")
+        for index in expect.get("wrong", []):
+            if right.get(index, True):
+                fail(f"frame {index} leaves right, expected wrong")
 
     # ACQUIRED
-    acquired_cycles = [c for c in range(run.cycles) if run.out_user[c] & ACQUIRED]
-    if expect.get("no_acquire"):
-        if acquired_cycles:
-            fail(f"ACQUIRED set in cycle {acquired_cycles[0]} on a stream without frames")
-        else:
-            log("ACQUIRED never set")
-    elif expect.get("frames", True):
-        confirm = expect.get("confirm", [first + 1 for first in acquire])
-        for segment, frame_index in enumerate(confirm):
-            frame = next((f for f in run.frames if f["index"] == frame_index), None)
-            if frame is None or run.frame_first_cycle(frame) is None:
-                fail(f"confirming frame {frame_index} not in the run")
-                continue
-            rise = run.frame_first_cycle(frame) + LATENCY
-            owner = run.segment_of(rise)
-            if owner is None:
-                fail(f"confirming frame {frame_index} leaves outside every segment")
-                continue
-            first, end = run.segments[owner]
-            until = end
-            if "acquired_until" in expect:
-                lost_frame = next(f for f in run.frames
-                                  if f["index"] == expect["acquired_until"][segment])
-                until = run.frame_first_cycle(lost_frame) + LATENCY
-            wrong = [c for c in range(first, end) if run.out_valid[c]
-                     and bool(run.out_user[c] & ACQUIRED) != (rise <= c < until)]
-            if wrong:
-                fail(f"ACQUIRED differs from the confirmation at frame {frame_index} "
-                     f"(cycle {rise}) in {len(wrong)} beats, first in cycle {wrong[0]}")
-            else:
-                log(f"ACQUIRED from cycle {rise} (frame {frame_index})")
+    check_acquired(run, expect, acquire, fail, log)
 
     # FREQUENCY
-    settle = expect.get("frequency")
-    if settle:
-        check_frequency(run, settle, fail, log)
+    if expect.get("frequency"):
+        check_frequency(run, expect["frequency"], fail, log)
 
     # REGISTERS
     last = {}
@@ -322,10 +360,65 @@ def check_run(folder, case, log):
             fail("STATUS never read")
         elif last[0x01C] & 3 != expect["final_state"]:
             fail(f"STATE {last[0x01C] & 3} at the last read, expected {expect['final_state']}")
-    reads = sum(1 for t in run.transfers if t[1] == "R")
-    if reads == 0:
+    if not any(t[1] == "R" for t in run.transfers):
         fail("no register read in the run")
     return failures
+
+
+def check_stream(run, fail):
+    """m_sym_valid is s_sym_valid 64 cycles earlier unless a reset came between."""
+    mismatches = 0
+    valid_out = 0
+    for cycle in range(run.cycles):
+        expected = (cycle >= LATENCY and run.in_valid[cycle - LATENCY]
+                    and not any(run.rst[cycle - LATENCY:cycle + 1]))
+        valid_out += int(expected)
+        if bool(run.out_valid[cycle]) != bool(expected):
+            mismatches += 1
+            if mismatches <= 3:
+                fail(f"cycle {cycle}: m_sym_valid {run.out_valid[cycle]}, expected {int(expected)}")
+        if not run.out_valid[cycle] and (run.out_data[cycle] or run.out_user[cycle]):
+            fail(f"cycle {cycle}: invalid beat with data or sideband")
+    if mismatches:
+        fail(f"{mismatches} cycles with m_sym_valid off the input by 64 cycles")
+    if valid_out == 0:
+        fail("no valid output beat")
+
+
+def check_acquired(run, expect, acquire, fail, log):
+    """ACQUIRED on exactly the valid beats from the confirming header on."""
+    acquired = [c for c in range(run.cycles) if run.out_user[c] & ACQUIRED]
+    if expect.get("no_acquire"):
+        if acquired:
+            fail(f"ACQUIRED set in cycle {acquired[0]} on a stream that must not lock")
+        else:
+            log("ACQUIRED never set")
+        return
+    if not expect.get("frames", True) and "acquired_ranges" not in expect:
+        return
+    ranges = expect.get("acquired_ranges", [[first + 1, None] for first in acquire])
+    inside = [False] * run.cycles
+    for first, until in ranges:
+        frame = run.frames[first]
+        if run.frame_first_cycle(frame) is None:
+            fail(f"confirming frame {first} not in the run")
+            continue
+        rise = run.frame_first_cycle(frame) + LATENCY
+        segment = run.segment_of(rise)
+        if segment is None:
+            fail(f"confirming frame {first} leaves outside every segment")
+            continue
+        end = run.segments[segment][1]
+        if until is not None:
+            end = min(end, run.frame_first_cycle(run.frames[until]) + LATENCY)
+        for cycle in range(rise, end):
+            inside[cycle] = True
+        log(f"ACQUIRED expected from cycle {rise} (frame {first}) to cycle {end}")
+    wrong = [c for c in range(run.cycles) if run.out_valid[c]
+             and bool(run.out_user[c] & ACQUIRED) != inside[c]]
+    if wrong:
+        fail(f"ACQUIRED differs from the expected lock in {len(wrong)} beats, first in cycle "
+             f"{wrong[0]}")
 
 
 def format_slips(slips):

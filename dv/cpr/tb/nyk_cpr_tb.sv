@@ -234,7 +234,9 @@ module nyk_cpr_tb;
       bits = line.beat(beat_index);
       s_sym_valid <= 1'b1;
       s_sym_data  <= channel.beat(beat_index, bits, driven);
-      $fdisplay(fd_line, "%0d %0d %04h", driven, beat_index, bits);
+      $fdisplay(fd_line, "%0d %0d %04h %.6f %.6f %.6f %.6f", driven, beat_index, bits,
+                channel.beat_phase[0], channel.beat_phase[1], channel.beat_phase[2],
+                channel.beat_phase[3]);
       beat_index++;
     end
   endtask

@@ -176,6 +176,7 @@ package nyk_cpr_tb_pkg;
     int forced_axis[int];  // stream symbol to 1 (I), 2 (Q), 3 (both)
     int forced_value[int];
     int fd_log;
+    real beat_phase[4];  // channel phase of each slot of the last beat, in turns
 
     function new(longint unsigned seed, int nominal_level);
       rng = new(seed);
@@ -279,6 +280,7 @@ package nyk_cpr_tb_pkg;
         polarization = m % 2;
         ideal_i = axis_level(bits[4*m], bits[4*m+1]);
         ideal_q = axis_level(bits[4*m+2], bits[4*m+3]);
+        beat_phase[m] = phase_of(polarization) - $floor(phase_of(polarization));
         angle = TwoPi * phase_of(polarization);
         amplitude = gain * real'(level);
         rotated_i = amplitude * (real'(ideal_i) * $cos(angle) - real'(ideal_q) * $sin(angle));
