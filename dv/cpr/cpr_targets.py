@@ -362,7 +362,75 @@ def check_run(folder, case, log):
             fail(f"STATE {last[0x01C] & 3} at the last read, expected {expect['final_state']}")
     if not any(t[1] == "R" for t in run.transfers):
         fail("no register read in the run")
+    if "system" in case:
+        check_system(run, case, acquire, lost, fail, log)
     return failures
+
+
+def check_system(run, case, acquire, lost, fail, log):
+    """Frames through the demapper and the codec: each data frame from the codec's
+    lock on is delivered at its release time with the information the peer
+    sent, except the frames lost to slips."""
+    info = {}
+    with open(os.path.join(run.folder, "sys_peer_info.trc")) as handle:
+        for line in handle:
+            fields = line.split()
+            info[int(fields[0])] = [int(f, 16) for f in fields[1:]]
+    beats = []
+    with open(os.path.join(run.folder, "sys_info.trc")) as handle:
+        for line in handle:
+            cycle, data, last, user = line.split()
+            beats.append((int(cycle), int(data, 16), int(last), int(user, 16)))
+    release = {}
+    for frame in run.frames:
+        last = run.frame_last_cycle(frame)
+        if last is not None:
+            release[last + LATENCY + 2 * (456 + 16 * frame["rate"]) + 128] = frame
+    delivered = {}
+    pending = []
+    for cycle, data, last, user in beats:
+        pending.append((cycle, data, user))
+        if not last:
+            continue
+        frame = release.get(cycle)
+        if frame is None:
+            fail(f"cycle {cycle}: codec releases a frame at no frame's release time")
+        elif [c for c, _, _ in pending] != list(range(cycle - len(pending) + 1, cycle + 1)):
+            fail(f"frame {frame['index']}: delivered beats not in consecutive cycles")
+        else:
+            delivered[frame["index"]] = ([d for _, d, _ in pending], pending[-1][2])
+        pending = []
+
+    expect = case.get("expect", {})
+    first = expect.get("system_first", acquire[0] + 2 if acquire else 0)
+    allowed = set(expect.get("system_lost", sorted(lost)))
+    end = run.cycles
+    missing = []
+    wrong = []
+    lost_seen = []
+    for cycle, frame in sorted(release.items()):
+        index = frame["index"]
+        if frame["fill"] or index < first or cycle >= end:
+            if frame["fill"] and index in delivered:
+                fail(f"fill frame {index} delivered")
+            continue
+        if index not in delivered:
+            (lost_seen if index in allowed else missing).append(index)
+        elif delivered[index][0] != info[index] or delivered[index][1] & 0x100:
+            (lost_seen if index in allowed else wrong).append(index)
+    checked = [f["index"] for c, f in release.items()
+               if not f["fill"] and f["index"] >= first and c < end]
+    if not checked:
+        fail("no data frame released within the run")
+    if missing:
+        fail(f"data frames {missing} not delivered")
+    if wrong:
+        fail(f"data frames {wrong} delivered with wrong information or flagged uncorrectable")
+    log(f"codec: {len(checked)} data frames from frame {first}, "
+        f"{len(checked) - len(missing) - len(wrong) - len(lost_seen)} delivered right on time, "
+        f"lost {sorted(lost_seen)} of allowed {sorted(allowed)}")
+    if "system_lost_count" in expect and len(lost_seen) != expect["system_lost_count"]:
+        fail(f"{len(lost_seen)} frames lost, expected {expect['system_lost_count']}")
 
 
 def check_stream(run, fail):

@@ -1,0 +1,5 @@
++incdir+rtl
+dv/tb/nyk_tb_pkg.sv
+dv/cpr/tb/nyk_cpr_tb_pkg.sv
+dv/cpr/tb/nyk_cpr_tb.sv
+dv/cpr/tb/nyk_cpr_system_tb.sv
