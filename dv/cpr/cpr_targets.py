@@ -77,12 +77,37 @@ class Run:
                                     "kind": fields[2], "polarization": fields[3],
                                     "value": float(fields[4])})
         self.transfers = []
+        self.strobes = []
         with open(os.path.join(folder, "cpr_axi.trc")) as handle:
             for line in handle:
                 fields = line.split()
                 self.transfers.append((int(fields[0]), fields[1], int(fields[2], 16),
                                        int(fields[3], 16), int(fields[-1])))
+                if fields[1] == "W":
+                    self.strobes.append((int(fields[0]), "W", int(fields[2], 16),
+                                         int(fields[3], 16), int(fields[4], 16)))
         self.segments = self.find_segments()
+        self.enabled = self.find_enable()
+
+    def find_enable(self):
+        """CONTROL.ENABLE as used by the beat of each cycle: the value held in
+        the next cycle, a write taking effect two cycles after its handshake."""
+        held = [1] * (self.cycles + 2)
+        writes = sorted((t, data) for t, kind, address, data, response in self.transfers
+                        if kind == "W" and address == 0x004 and response == 0
+                        and self.strobe(t, address) & 1)
+        value = 1
+        changes = {t + 2: data & 1 for t, data in writes}
+        for cycle in range(self.cycles + 2):
+            if cycle < len(self.rst) and self.rst[cycle]:
+                value = 1
+            elif cycle in changes:
+                value = changes[cycle]
+            held[cycle] = value
+        return [held[c + 1] for c in range(self.cycles)]
+
+    def strobe(self, at, address):
+        return next(s for t, kind, a, d, s in self.strobes if t == at and a == address)
 
     def find_segments(self):
         """(first cycle after a reset, first cycle of the next reset or the end)."""
@@ -242,6 +267,8 @@ def check_run(folder, case, log):
                           and received_word(run, f, level)]
             if candidates:
                 acquire.append(candidates[0])
+    if "acquire_within" in expect:
+        acquire = delayed_acquisition(run, acquire, expect["acquire_within"], fail)
     log(f"acquisition expected at frames {acquire}")
     planned_slips, planned_lost = slip_plan(run, level, acquire)
     free = set()
@@ -281,6 +308,10 @@ def check_run(folder, case, log):
         if late:
             fail(f"slip marks on frames {sorted(late)} after cycle {quiet}")
         log(f"slip marks: {format_slips(seen_slips)}")
+        missing = {n: p - seen_slips.get(n, set()) for n, p in planned_slips.items()
+                   if n not in free and p - seen_slips.get(n, set())}
+        if missing:
+            fail(f"scripted slips not corrected where planned: {format_slips(missing)}")
         # a slip inside a frame costs that frame, corrected from the next header
         lost_to_slips = {n - 1 for n in seen_slips}
     else:
@@ -433,6 +464,28 @@ def check_system(run, case, acquire, lost, fail, log):
         fail(f"{len(lost_seen)} frames lost, expected {expect['system_lost_count']}")
 
 
+def delayed_acquisition(run, acquire, allowed, fail):
+    """Acquisition may take up to `allowed` more headers than the first valid
+    one, while the frequency loop pulls in. The frame before the first header
+    that carries ACQUIRED is then the acquisition frame."""
+    starts = {run.frame_first_cycle(f) + LATENCY: f["index"] for f in run.frames
+              if run.frame_first_cycle(f) is not None}
+    found = []
+    for segment, first in enumerate(acquire):
+        begin, end = run.segments[segment]
+        rise = next((c for c in range(begin, end) if run.out_user[c] & ACQUIRED), None)
+        if rise is None or rise not in starts:
+            fail(f"segment {segment}: ACQUIRED never rises on a header")
+            found.append(first)
+        elif starts[rise] - 1 > first + allowed:
+            fail(f"segment {segment}: acquired at frame {starts[rise] - 1}, more than "
+                 f"{allowed} headers after frame {first}")
+            found.append(starts[rise] - 1)
+        else:
+            found.append(starts[rise] - 1)
+    return found
+
+
 def check_stream(run, fail):
     """m_sym_valid is s_sym_valid 64 cycles earlier unless a reset came between."""
     mismatches = 0
@@ -482,6 +535,9 @@ def check_acquired(run, expect, acquire, fail, log):
         for cycle in range(rise, end):
             inside[cycle] = True
         log(f"ACQUIRED expected from cycle {rise} (frame {first}) to cycle {end}")
+    for cycle in range(LATENCY, run.cycles):
+        if not run.enabled[cycle - LATENCY]:
+            inside[cycle] = False
     wrong = [c for c in range(run.cycles) if run.out_valid[c]
              and bool(run.out_user[c] & ACQUIRED) != inside[c]]
     if wrong:
