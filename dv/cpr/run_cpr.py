@@ -33,7 +33,7 @@ COUNTERS = ["CANDIDATES", "ACQUISITIONS", "HEADERS_FOUND", "HEADERS_MISSED",
 def source_lists(system, rtl_list, log):
     """The design, checker and testbench file lists, or None when one is missing."""
     if system:
-        lists = [os.path.join(ROOT, "rtl", "nyk_fec_z256.f"), rtl_list]
+        lists = [rtl_list, os.path.join(ROOT, "rtl", "nyk_fec_z256.f")]
         tb_list = os.path.join(HERE, "tb", "system_tb.f")
     else:
         lists = [rtl_list]
