@@ -1,0 +1,231 @@
+Carrier-phase recovery test plan
+================================
+
+The top-level testbench of the carrier-phase recovery (``nyk_cpr_tb``) drives
+the block only through its ports and compares every output cycle, every
+register read and every write response with the bit-exact model. It is
+SystemVerilog with plain classes and tasks, runs in Verilator with
+assertions on and a random initial state, and reuses the codec's peer
+transmitter at Z = 256.
+
+Testbench
+---------
+
+The testbench models what sits around the block:
+
+* The peer transmitter of the codec's testbench sends real data and fill
+  frames with real headers, rate changes with their four-frame countdown and
+  scripted header faults: the same control-word bits flipped in both copies,
+  one copy corrupted, a valid word naming the previous rate, and the
+  alignment symbols of one or both polarizations replaced by random symbols.
+  Noise symbols can lead the line or be inserted before a frame, which moves
+  the frame to the other slot offset or breaks the frame spacing.
+* Each 16-bit line beat becomes one beat of four DP-16QAM symbols with the
+  specification's mapping at level A (32 unless the case says otherwise).
+* The symbol channel applies, per symbol time, Wiener phase noise common to
+  both polarizations at 1.2 GBd, a frequency offset with steps, a static
+  phase and phase steps per polarization, AWGN at an Es/N0 referred to the
+  received level, a level error and 8-bit quantization with saturation.
+  Every parameter follows a scripted trajectory over the frames. Regions of
+  all-zero or saturated symbols and single values (-128 on either axis) can
+  be forced. Invalid cycles carry random data and are scripted anywhere in
+  the line, inside headers included, or drawn at random.
+* A firmware model on AXI4-Lite with random delays between the channels, or
+  accesses placed on an exact cycle. It sets registers in traffic, polls
+  STATUS, PHASE and FREQUENCY, takes counter snapshots and, when enabled,
+  services every interrupt (read and clear IRQ_STATUS, snapshot and read
+  every counter and STATUS). Case files name registers through
+  ``sw/nyk_cpr_regs.h``.
+* Resets in traffic of any length. The last reset cycle can present a write
+  and a read, so both are taken in the first cycle after reset.
+
+Each run writes its traces to ``build/cpr/runs/<case>``. ``cpr_in.trc``,
+``cpr_out.trc`` and ``cpr_axi.trc`` are the port traces that the model's
+comparison (``dv/scripts/cpr_check.py``) reads. ``cpr_line.trc`` holds the
+transmitted bits and the true channel phase of every valid beat,
+``cpr_frames.trc`` the peer's frames and ``cpr_chan.trc`` the channel events
+with the cycle at which they were applied.
+
+Checks
+------
+
+In the simulation:
+
+* ``m_sym_valid`` is ``s_sym_valid`` of 64 cycles earlier unless ``rst``
+  was high in between, and an invalid output beat carries zero data and
+  sideband.
+* Readies, valids and ``irq`` are low in every cycle with ``rst`` high, the
+  readies are high in the first cycle after reset, and AXI4-Lite responses
+  are held until taken. Values the specification fixes (ID, refused writes,
+  strobes, read-only and unmapped addresses) are checked on the spot.
+
+After the run, ``dv/cpr/run_cpr.py`` runs the model's comparison and the
+case's own targets (``dv/cpr/cpr_targets.py``). The targets come from the
+transmitted line and the scripted channel, never from the block:
+
+* Frame by frame, the hard decisions of the output symbols are compared with
+  the transmitted bits. A frame is right when fewer than 10 % of the symbols
+  of each polarization differ (30 % at Es/N0 12.7 dB). A quarter-turn error
+  makes nearly every symbol wrong.
+* Acquisition is expected at the first header of each reset segment whose
+  control word is valid as received. The word is read from the block's input
+  turned back by the true channel phase, with the specification's soft
+  values and reading order. Every frame from there on must be right, except
+  the frames lost to slips, and ACQUIRED must be set on exactly the valid
+  beats from the next header on, except beats with ENABLE off.
+* A quarter-turn step after acquisition must be corrected at the first
+  header after it whose position is known (the word before it valid) or
+  whose own word is valid. That header carries SLIP_X or SLIP_Y, the frames
+  from the step to it are lost, and no other slip mark may appear unless the
+  case allows slips of the block's own.
+* HEADER is set on the first beat of every header from acquisition on, with
+  HEADER_SLOT for slot 2, and on no other beat.
+* FREQUENCY reads at least 20,000 cycles after an offset change are within
+  300 kHz of the channel's offset.
+* Counters and the final STATE read by the firmware match the case.
+
+In the system test the output of ``nyk_cpr`` goes through a max-log 16QAM
+demapper with the true noise variance and the codec's 5-bit LLR format into
+``nyk_fec`` at LIFT = 256. Every data frame from the codec's lock on must be
+delivered with the information the peer sent, with its last beat exactly
+L(e) = 2F(e) + 128 cycles after its last LLR, which is its last input beat
+plus 64 cycles. Only the frames lost to slips may be missing or wrong.
+
+Directed and random tests
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Specification
+   * - ``cpr_smoke``
+     - Phase noise, 0.2 MHz offset, static phases, fill frames, access in
+       the first cycle after reset
+     - Acquisition at the first header, counters, STATE
+     - Processing, States, Reset
+   * - ``cpr_slip_ber``
+     - Quarter and half turns in one polarization at Es/N0 12.7 dB, after
+       acquisition at 18 dB
+     - Each step corrected at its planned header, slips of the block's own
+       only as corrected slips
+     - Lock, Control word
+   * - ``cpr_step_opposite``
+     - Steps in both polarizations in opposite senses, frames in slot 2
+     - Both slips corrected at the same header
+     - Lock, Output sideband
+   * - ``cpr_step_in_header``
+     - Steps inside the alignment word, inside either control-word copy and
+       at the header's first symbol
+     - Correction at the same header or at the searched one after it
+     - Header patterns, Control word, Lock
+   * - ``cpr_slip_cw_fail``
+     - Slips whose correcting header fails CRC, at a known and at a searched
+       position
+     - Correction at the known position, deferred at the searched one
+     - Lock
+   * - ``cpr_acquire_rotations``
+     - Four reset segments covering every rotation of each polarization, in
+       data and fill frames, in slot 0 and slot 2
+     - Acquisition in every segment
+     - States, Corrections and the lookahead
+   * - ``cpr_rate_lost_announce``
+     - Rate changes with every or all but the last announcement lost
+     - No miss, every frame right, headers found by the nine-length search
+     - Rate state and the expected position
+   * - ``cpr_lock_loss``
+     - Five missed headers, then four
+     - Lock lost at the fifth miss, ACQUIRED cleared and set again,
+       corrections kept
+     - Lock, Counters
+   * - ``cpr_reset_traffic``
+     - A one-cycle and a 30-cycle reset in traffic, access in the first
+       cycle after each
+     - Pipeline emptied, acquisition in every segment
+     - Reset
+   * - ``cpr_freq_plus5``, ``cpr_freq_minus5_step``
+     - +5 MHz and -5 MHz from reset, a 1 MHz step in traffic
+     - Frequency settled within 20,000 cycles, every slip corrected
+     - Frequency loop
+   * - ``cpr_regs_traffic``
+     - LEVEL, LOOP_GAIN, HEADER_CONFIG, FREQUENCY and every CONTROL bit
+       written in traffic, refused values, strobes, read-only and unmapped
+       addresses
+     - A slip left uncorrected while CORRECT is 0, zero sideband while
+       ENABLE is 0, recovery afterwards
+     - Registers, Rotation
+   * - ``cpr_zero_sat``
+     - All-zero and saturated symbols, a header of zeros
+     - The header missed, every other frame right
+     - Blind phase search
+   * - ``cpr_gaps``
+     - Random and long valid gaps, gaps inside headers within the limit
+     - Gaps invisible to the tracker and the loop
+     - Processing, Frame tracker
+   * - ``cpr_frameless_candidates``
+     - Single frames at irregular spacing
+     - A candidate for every frame and never a confirmation
+     - States
+   * - ``cpr_random_201`` to ``cpr_random_203``
+     - Random channel, offsets, steps, gaps, fill and rate changes
+     - All of the above
+     - All
+   * - ``cpr_system_phase_noise``
+     - Phase noise, offset, fill frames and a rate change, through the codec
+     - Every data frame delivered right and on time
+     - Rotation, codec Frame buffers and release
+   * - ``cpr_system_freq_step``
+     - A 1 MHz step in traffic, through the codec
+     - As above
+     - Frequency loop
+   * - ``cpr_system_slips``
+     - Slips in either and both polarizations, through the codec
+     - Only the frame of each slip lost
+     - Lock
+
+Review findings
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Test
+     - Drives and checks
+   * - CR-01
+     - ``cpr_cr01_slip_ber``
+     - Slips at Es/N0 12.7 dB through the codec. A slip is decided from the
+       alignment word within T_slip, the word is read soft and the next
+       length is predicted, so only the frame of each slip is lost.
+   * - CR-02
+     - ``cpr_cr02_window_write``
+     - WINDOW written up and down in traffic, to 0 and back, a refused
+       value, byte strobes and no strobes. The window sums stay exact across
+       every write.
+   * - CR-03
+     - ``cpr_cr03_min_value``
+     - -128 on either axis inside the correction windows of a candidate and
+       of a slip in both polarizations.
+   * - CR-04
+     - ``cpr_cr04_frameless``
+     - 40,000 cycles of random symbols. ACQUIRED never set, no header found.
+   * - CR-05
+     - ``cpr_cr05_gap_header``, ``cpr_cr05_gap_header_slot2``
+     - Valid gaps inside headers at the allowed length (16 for slot 0, 15
+       for slot 2) and beyond it. At the limit the correction and the marks
+       start at the header's first beat. Beyond it the first beats leave
+       unmarked with the old rotation and the rest of the frame is
+       corrected.
+
+Running
+-------
+
+``python3 dv/cpr/run_cpr.py <case>`` builds the bench once per source hash
+under ``$NYK_BUILD_DIR/cpr`` (``build`` by default), with line coverage when
+``NYK_COVERAGE`` is set, and runs the case under a time-out. A case with a
+``system`` section builds the system bench from ``rtl/nyk_fec_z256.f`` and
+``rtl/nyk_cpr_units.f``. The runner exits non-zero when the simulation, the
+model's comparison or a target fails, or when one of them cannot run. The
+tests are registered in ``dv/tests/suite.d/cpr.txt``.
