@@ -207,7 +207,8 @@ Review findings
    * - CR-03
      - ``cpr_cr03_min_value``
      - -128 on either axis inside the correction windows of a candidate and
-       of a slip in both polarizations.
+       of a slip in both polarizations, and while ENABLE is 0, where it
+       leaves as -127.
    * - CR-04
      - ``cpr_cr04_frameless``
      - 40,000 cycles of random symbols. ACQUIRED never set, no header found.
