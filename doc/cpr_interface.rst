@@ -356,7 +356,8 @@ In LOCKED, at a known position (the previous word accepted):
   (modulo 4) from the header's first symbol on, when CONTROL.CORRECT is 1.
   The slip is counted and raises the SLIP event whether or not it is
   corrected.
-* Its control word is read under the matched rotations.
+* Its control word is read under the matched rotations, also when the header
+  is missed, and a word that is not accepted is counted as failed.
 
 At a searched position the header is found when the polarizations agree,
 and a slip there is corrected only when its control word is also valid. A
@@ -550,7 +551,8 @@ them from cycle d.
    * - 0x10C
      - HEADERS_MISSED (in LOCKED)
    * - 0x110
-     - CONTROL_WORDS_FAILED (headers in LOCKED whose word was not accepted)
+     - CONTROL_WORDS_FAILED (headers in LOCKED whose word was not accepted,
+       missed headers included)
    * - 0x114
      - SLIPS_X
    * - 0x118

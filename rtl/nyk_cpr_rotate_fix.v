@@ -230,8 +230,8 @@ module nyk_cpr_rotate_fix (
   always @(posedge clk) begin
     if (rst) output_valid_reg <= 1'b0;
     else output_valid_reg <= fix_valid;
-    output_data_reg <= fix_valid ? fixed_data : {BEAT_W{1'b0}};
-    output_user_reg <= (fix_valid && fix_enable) ? user_now[LAST_FIX] : {USER_W{1'b0}};
+    output_data_reg <= (fix_valid && !rst) ? fixed_data : {BEAT_W{1'b0}};
+    output_user_reg <= (fix_valid && fix_enable && !rst) ? user_now[LAST_FIX] : {USER_W{1'b0}};
   end
 
   // The output shows an invalid beat while reset is high, as the codec's valids do.
