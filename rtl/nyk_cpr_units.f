@@ -8,6 +8,9 @@ rtl/nyk_cpr_phase.v
 // rotation and lookahead
 rtl/nyk_cpr_rotate.v
 // frame tracker
+rtl/nyk_cpr_frame_match.v
+rtl/nyk_cpr_frame_word.v
+rtl/nyk_cpr_frame_track.v
 rtl/nyk_cpr_frame.v
 // registers
 rtl/nyk_cpr_csr.v
