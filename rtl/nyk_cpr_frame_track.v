@@ -63,9 +63,9 @@ module nyk_cpr_frame_track (
   localparam [BEAT_W-STEP_SHIFT-1:0] FRAME_LAST_HIGH = FRAME_BASE_HIGH + `NYK_RATE_MAX;
 
   // READINGS OF THE CONTROL WORD
-  localparam [2:0] READ_BOTH = 3'd0;
-  localparam [2:0] READ_X = 3'd1;
-  localparam [2:0] READ_Y = 3'd2;
+  localparam [1:0] READ_BOTH = 2'd0;
+  localparam [1:0] READ_X = 2'd1;
+  localparam [1:0] READ_Y = 2'd2;
   localparam [2:0] READ_SLOT2 = READINGS;  // first reading of the header in slot 2
 
   // F(e) in valid beats
@@ -118,25 +118,9 @@ module nyk_cpr_frame_track (
     for (index = 0; index < 2; index = index + 1) begin
       agree[index] = matched[2*index] && matched[2*index+1] && (fill[2*index] == fill[2*index+1]);
     end
-    candidate[0] = position_ready[0] && agree[0] && word_valid[READ_BOTH];
-    candidate[1] = position_ready[1] && agree[1] && word_valid[READ_SLOT2+READ_BOTH];
+    candidate[0] = position_ready[0] && agree[0] && word_valid[{1'b0, READ_BOTH}];
+    candidate[1] = position_ready[1] && agree[1] && word_valid[READ_SLOT2+{1'b0, READ_BOTH}];
   end
-
-  // DECIDED POSITION
-  // In HUNT slot 2 wins, because its header started a half beat earlier.
-  wire slot = (state_reg == STATE_HUNT) ? candidate[1] : slot_reg;
-  wire matched_x = matched[2*slot];
-  wire matched_y = matched[2*slot+1];
-  wire [QUAD_W-1:0] turns_x = turns[QUAD_W*(2*slot)+:QUAD_W];
-  wire [QUAD_W-1:0] turns_y = turns[QUAD_W*(2*slot+1)+:QUAD_W];
-  wire slot_agree = agree[slot];
-  wire [AGE_W-1:0] slot_age = position_age[AGE_W*slot+:AGE_W];
-  wire slip_x = slot_agree && (turns_x != {QUAD_W{1'b0}}) && slip_close[2*slot];
-  wire slip_y = slot_agree && (turns_y != {QUAD_W{1'b0}}) && slip_close[2*slot+1];
-  wire [2:0] reading = (matched_x && matched_y) ? READ_BOTH : matched_x ? READ_X : READ_Y;
-  wire [2:0] choice = (slot ? READ_SLOT2 : 3'd0) + reading;
-  wire word_ok = word_valid[choice];
-  wire [FIELDS_W-1:0] word = word_fields[FIELDS_W*choice+:FIELDS_W];
 
   // RATE STATE
   wire [RATE_W-1:0] expected = (countdown_reg == {COUNT_W{1'b0}}) ? next_reg : current_reg;
@@ -162,6 +146,47 @@ module nyk_cpr_frame_track (
   wire [RATE_W-1:0] settled_expected =
       (settled_countdown == {COUNT_W{1'b0}}) ? settled_next : settled_current;
 
+  // HUNT CANDIDATE
+  // Slot 2 wins, because its header started a half beat earlier.
+  wire hunt_slot = candidate[1];
+  wire [FIELDS_W-1:0] hunt_word =
+      hunt_slot ? word_fields[FIELDS_W*READ_SLOT2+:FIELDS_W] : word_fields[0+:FIELDS_W];
+  wire [QUAD_W-1:0] hunt_turns_x = hunt_slot ? turns[2*QUAD_W+:QUAD_W] : turns[0+:QUAD_W];
+  wire [QUAD_W-1:0] hunt_turns_y = hunt_slot ? turns[3*QUAD_W+:QUAD_W] : turns[QUAD_W+:QUAD_W];
+  wire [AGE_W-1:0] hunt_age = position_age[AGE_W*hunt_slot+:AGE_W];
+
+  // TRACKED POSITION
+  wire matched_x = matched[2*slot_reg];
+  wire matched_y = matched[2*slot_reg+1];
+  wire [QUAD_W-1:0] turns_x = turns[QUAD_W*(2*slot_reg)+:QUAD_W];
+  wire [QUAD_W-1:0] turns_y = turns[QUAD_W*(2*slot_reg+1)+:QUAD_W];
+  wire slot_agree = agree[slot_reg];
+  wire [AGE_W-1:0] slot_age = position_age[AGE_W*slot_reg+:AGE_W];
+  wire slip_x = slot_agree && (turns_x != {QUAD_W{1'b0}}) && slip_close[2*slot_reg];
+  wire slip_y = slot_agree && (turns_y != {QUAD_W{1'b0}}) && slip_close[2*slot_reg+1];
+
+  // Every reading of the tracked word is checked against both rates it can be
+  // expected at, so that the thresholds, read late, only select the result.
+  reg [READINGS-1:0] read_valid;
+  reg [READINGS*FIELDS_W-1:0] read_fields;
+  reg [READINGS-1:0] read_known;  // accepted at a known position
+  reg [READINGS-1:0] read_searched;  // accepted at a position found by the search
+
+  always @(*) begin
+    for (index = 0; index < READINGS; index = index + 1) begin
+      read_valid[index] = slot_reg ? word_valid[READINGS+index] : word_valid[index];
+      read_fields[FIELDS_W*index+:FIELDS_W] = slot_reg ?
+          word_fields[FIELDS_W*(READINGS+index)+:FIELDS_W] : word_fields[FIELDS_W*index+:FIELDS_W];
+      read_known[index] = read_valid[index] && (read_fields[FIELDS_W*index+:RATE_W] == expected);
+      read_searched[index] = read_valid[index] &&
+          (read_fields[FIELDS_W*index+:RATE_W] == settled_expected);
+    end
+  end
+
+  wire [1:0] reading = (matched_x && matched_y) ? READ_BOTH : matched_x ? READ_X : READ_Y;
+  wire word_ok = read_valid[reading];
+  wire [FIELDS_W-1:0] word = read_fields[FIELDS_W*reading+:FIELDS_W];
+
   wire [MISS_W-1:0] misses_more = misses_reg + 1'b1;
   wire [AGE_W-1:0] miss_age_older = (miss_age_reg == AGE_MAX) ? AGE_MAX : miss_age_reg + 1'b1;
   wire [BEAT_W-1:0] miss_back = {{(BEAT_W - STEP_SHIFT - RATE_W) {1'b0}}, RATE_MAX - expected,
@@ -175,7 +200,7 @@ module nyk_cpr_frame_track (
   reg accepted;
   reg corrected_x;
   reg corrected_y;
-  reg [RATE_W-1:0] word_expected;
+  reg decided_slot;
   reg [AGE_W-1:0] age;
   reg [QUAD_W-1:0] fix_x_next;
   reg [QUAD_W-1:0] fix_y_next;
@@ -207,7 +232,7 @@ module nyk_cpr_frame_track (
     accepted = 1'b0;
     corrected_x = 1'b0;
     corrected_y = 1'b0;
-    word_expected = expected;
+    decided_slot = slot_reg;
     age = slot_age;
     fix_x_next = {QUAD_W{1'b0}};
     fix_y_next = {QUAD_W{1'b0}};
@@ -228,14 +253,16 @@ module nyk_cpr_frame_track (
           candidate_next = 1'b1;
           mark_header_next = 1'b1;
           state_next = STATE_PROVISIONAL;
-          slot_next = slot;
+          slot_next = hunt_slot;
+          decided_slot = hunt_slot;
+          age = hunt_age;
           position_next = BEAT_ONE;
           search_next = 1'b0;
-          current_next = word[`NYK_CW_CURRENT];
-          next_next = word[`NYK_CW_NEXT];
-          countdown_next = word[`NYK_CW_COUNTDOWN];
-          fix_x_next = {QUAD_W{1'b0}} - turns_x;
-          fix_y_next = {QUAD_W{1'b0}} - turns_y;
+          current_next = hunt_word[`NYK_CW_CURRENT];
+          next_next = hunt_word[`NYK_CW_NEXT];
+          countdown_next = hunt_word[`NYK_CW_COUNTDOWN];
+          fix_x_next = {QUAD_W{1'b0}} - hunt_turns_x;
+          fix_y_next = {QUAD_W{1'b0}} - hunt_turns_y;
         end
       end
       STATE_PROVISIONAL: begin
@@ -261,7 +288,6 @@ module nyk_cpr_frame_track (
             decision = 1'b1;
             found = 1'b1;
             searched = 1'b1;
-            word_expected = settled_expected;
             current_next = settled_current;
             next_next = settled_next;
             countdown_next = settled_countdown;
@@ -287,7 +313,7 @@ module nyk_cpr_frame_track (
       corrected_y = slip_y && correct_enable && (!searched || word_ok);
       if (corrected_x) fix_x_next = {QUAD_W{1'b0}} - turns_x;
       if (corrected_y) fix_y_next = {QUAD_W{1'b0}} - turns_y;
-      accepted = word_ok && (word[`NYK_CW_CURRENT] == word_expected);
+      accepted = searched ? read_searched[reading] : read_known[reading];
       if (accepted) begin
         search_next = 1'b0;
         current_next = word[`NYK_CW_CURRENT];
@@ -370,7 +396,7 @@ module nyk_cpr_frame_track (
       fix_x <= fix_x_next;
       fix_y <= fix_y_next;
       header_age <= decision ? age : {AGE_W{1'b0}};
-      header_slot <= decision && slot;
+      header_slot <= decision && decided_slot;
       mark_header <= mark_header_next;
       mark_slip_x <= corrected_x;
       mark_slip_y <= corrected_y;
