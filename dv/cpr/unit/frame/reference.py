@@ -142,6 +142,8 @@ class Tracker:
                 beat, where = self.symbol(start, slot, m)
                 values.append(beat.soft(where, turns[m % 2])[j % 4])
             copies.append(values)
+        if any(value == 0 and turns[(16 + j // 4) % 2] for j, value in enumerate(copies[0])):
+            self.coverage["word_boundary_turned"] += 1
         combined = [a + b for a, b in zip(*copies)]
         for values in (combined, copies[0], copies[1]):
             word = sum(1 << j for j, value in enumerate(values) if value < 0)

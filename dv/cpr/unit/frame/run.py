@@ -21,12 +21,12 @@ TURNS = {f"candidate_turns_{axis}{turns}": 1 for axis in "xy" for turns in range
 # Behaviours each case must reach, counted by the reference
 CASES = {
     "acquire_data": dict(TURNS, acquired=16, candidate_fill0=16, candidate_slot0=1,
-                         candidate_slot2=1),
-    "acquire_fill": dict(TURNS, acquired=16, candidate_fill1=16),
+                         candidate_slot2=1, word_boundary_turned=8),
+    "acquire_fill": dict(TURNS, acquired=16, candidate_fill1=16, word_boundary_turned=8),
     "confirm_fail": {"confirmation_failed": 3, "acquired": 3},
     "slip": {"slip_x1": 1, "slip_x2": 1, "slip_x3": 1, "slip_y1": 1, "slip_y2": 1, "slip_y3": 1,
              "slip_both": 1},
-    "slip_word_failed": {"slip_uncorrected_word": 1, "word_failed": 2, "search_found": 2,
+    "slip_word_failed": {"slip_uncorrected_word": 3, "word_failed": 3, "search_found": 3,
                          "slip_both": 1},
     "search": {"search_found": 4, "search_found_other_rate": 1, "pending_accepted": 1,
                "missed_search": 1, "countdown": 1, "word_failed": 4},

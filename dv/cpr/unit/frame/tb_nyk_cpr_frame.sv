@@ -76,6 +76,9 @@ module tb_nyk_cpr_frame;
   typedef struct {
     logic [3:0] nibble;
     bit edge_value;
+    int boundary_axis;  // 1 I or 2 Q sent exactly on a decision boundary
+    bit boundary_zero;  // at 0 rather than at 2A
+    int reset_cycles;  // reset with an idle input before this symbol's beat
     int slip_x;
     int slip_y;
     int gap;
@@ -116,6 +119,9 @@ module tb_nyk_cpr_frame;
     symbol_t symbol;
     symbol.nibble = nibble;
     symbol.edge_value = rng.chance(edge_probability);
+    symbol.boundary_axis = 0;
+    symbol.boundary_zero = 0;
+    symbol.reset_cycles = 0;
     symbol.slip_x = 0;
     symbol.slip_y = 0;
     symbol.gap = 0;
@@ -159,10 +165,10 @@ module tb_nyk_cpr_frame;
 
   // kind: 0 data, 1 fill, 2 no header. word_damage: bit 0 the first copy,
   // bit 1 the second, 3 the same bits in both so that every reading fails.
-  function automatic void push_frame(int kind = 0, int frame_rate = -1, logic [31:0] word = '0,
-                                     bit use_word = 0, int errors_x = 0, int errors_y = 0,
-                                     int word_damage = 0, int slip_x = 0, int slip_y = 0,
-                                     int header_gap = 0, int gap_symbol = 8);
+  function automatic void push_frame(
+      int kind = 0, int frame_rate = -1, logic [31:0] word = '0, bit use_word = 0, int errors_x = 0,
+      int errors_y = 0, int word_damage = 0, int slip_x = 0, int slip_y = 0, int header_gap = 0,
+      int gap_symbol = 8, int word_boundaries = 0);
     logic [127:0] header;
     int frame_symbols;
     int slip_at;
@@ -189,6 +195,21 @@ module tb_nyk_cpr_frame;
       end
       for (int m = 0; m < 32; m++) push_symbol(header[4*m+:4]);
       push_random(frame_symbols - 32);
+      // Put an axis of the same symbol of both copies on a boundary where
+      // the sent bits read the same: 0 for s = a = 0, 2A for a = 0.
+      for (int i = 0; i < word_boundaries; i++) begin
+        int m = 16 + rng.below(8);
+        int axis = 1 + rng.below(2);
+        bit zero = rng.chance(0.5);
+        bit sign_bit = header[4*m+2*(axis-1)];
+        bit amplitude_bit = header[4*m+2*(axis-1)+1];
+        if (!amplitude_bit && (!zero || !sign_bit)) begin
+          for (int copy = 0; copy < 2; copy++) begin
+            stream[first+m+8*copy].boundary_axis = axis;
+            stream[first+m+8*copy].boundary_zero = zero;
+          end
+        end
+      end
     end
     if (header_gap > 0) stream[first+gap_symbol].gap = header_gap;
     if (slip_x != 0 || slip_y != 0) begin
@@ -209,12 +230,14 @@ module tb_nyk_cpr_frame;
     int value_i = coordinate(symbol.nibble[0], symbol.nibble[1]);
     int value_q = coordinate(symbol.nibble[2], symbol.nibble[3]);
     int keep;
+    if (symbol.boundary_axis == 1) value_i = symbol.boundary_zero ? 0 : 2 * value_i;
+    if (symbol.boundary_axis == 2) value_q = symbol.boundary_zero ? 0 : 2 * value_q;
     for (int t = 0; t < turns; t++) begin
       keep = value_i;
       value_i = -value_q;
       value_q = keep;
     end
-    if (noise > 0) begin
+    if (noise > 0 && symbol.boundary_axis == 0) begin
       value_i += rng.below(2 * noise + 1) - noise;
       value_q += rng.below(2 * noise + 1) - noise;
     end
@@ -292,9 +315,9 @@ module tb_nyk_cpr_frame;
     for (int i = 0; i < count; i++) drive_cycle(0, 0, none);
   endtask
 
-  task automatic reset_block(int count = 3);
+  task automatic reset_block(int count = 3, bit idle_input = 0);
     symbol_t none[4];
-    for (int i = 0; i < count; i++) drive_cycle(rng.chance(0.5), 1, none);
+    for (int i = 0; i < count; i++) drive_cycle(!idle_input && rng.chance(0.5), 1, none);
     correction_x = 0;
     correction_y = 0;
     fix_cycle.delete();
@@ -305,14 +328,18 @@ module tb_nyk_cpr_frame;
   task automatic send();
     symbol_t beat[4];
     int gap;
+    int reset_cycles;
     while (stream.size() >= 4) begin
       gap = 0;
+      reset_cycles = 0;
       for (int slot = 0; slot < 4; slot++) begin
         beat[slot] = stream.pop_front();
         if (beat[slot].gap > gap) gap = beat[slot].gap;
+        if (beat[slot].reset_cycles > reset_cycles) reset_cycles = beat[slot].reset_cycles;
         channel_x = (channel_x + beat[slot].slip_x) % 4;
         channel_y = (channel_y + beat[slot].slip_y) % 4;
       end
+      if (reset_cycles > 0) reset_block(reset_cycles, 1);
       idle(gap);
       while (rng.chance(gap_probability)) idle();
       drive_cycle(1, 0, beat);
@@ -320,9 +347,10 @@ module tb_nyk_cpr_frame;
   endtask
 
   // Random lead-in that puts the next frame in slot 0 or slot 2
-  function automatic void push_lead(int slot2 = -1);
+  function automatic int push_lead(int slot2 = -1);
     if (slot2 < 0) slot2 = rng.below(2);
     push_random(4 * rng.below(40) + 2 * slot2);
+    return slot2;
   endfunction
 
   // Trailing symbols so that a stream ends on a whole beat
@@ -346,14 +374,23 @@ module tb_nyk_cpr_frame;
   // CASES
   task automatic acquire(int kind);
     for (int turns = 0; turns < 16; turns++) begin
-      reset_block();
+      int first;
+      int slot2;
+      // Every other round resets inside the first header, after its first
+      // beat, which must then never be tested.
+      if (turns % 2 == 0) reset_block();
       level = 6'(16 + rng.below(25));
       channel_x = turns % 4;
       channel_y = turns / 4;
       new_link(rng.below(9));
-      push_lead();
-      for (int f = 0; f < 3; f++)
-      push_frame(.kind(kind), .errors_x(rng.below(3)), .errors_y(rng.below(3)));
+      slot2 = push_lead();
+      first = stream.size();
+      if (turns % 2 == 1) push_frame(.kind(kind));
+      if (turns % 2 == 1) stream[first+4-2*slot2].reset_cycles = 3;
+      for (int f = 0; f < 3; f++) begin
+        push_frame(.kind(kind), .errors_x(rng.below(3)), .errors_y(rng.below(3)),
+                   .word_boundaries(4));
+      end
       push_tail();
       send();
     end
@@ -361,7 +398,7 @@ module tb_nyk_cpr_frame;
 
   task automatic lock_link(int kind = 0, int start_rate = -1);
     new_link(start_rate < 0 ? rng.below(9) : start_rate);
-    push_lead();
+    void'(push_lead());
     push_frame(.kind(kind));
     push_frame(.kind(kind));
   endtask
@@ -370,7 +407,7 @@ module tb_nyk_cpr_frame;
     level = 6'd32;
     // no second header
     new_link(2);
-    push_lead();
+    void'(push_lead());
     push_frame();
     push_frame(.kind(2));
     push_frame();
@@ -382,7 +419,7 @@ module tb_nyk_cpr_frame;
     reset_block();
     channel_x = 1;
     new_link(5);
-    push_lead(1);
+    void'(push_lead(1));
     push_frame(.slip_y(2));
     push_frame();
     push_frame();
@@ -393,7 +430,7 @@ module tb_nyk_cpr_frame;
     reset_block();
     threshold = 3'd3;
     new_link(0);
-    push_lead(0);
+    void'(push_lead(0));
     push_frame(.errors_x(2));
     push_frame(.errors_x(4));
     push_frame(.errors_x(1), .errors_y(3));
@@ -437,8 +474,9 @@ module tb_nyk_cpr_frame;
     push_frame(.slip_x(1));
     // slip at a known position whose word fails: corrected
     push_frame(.word_damage(3), .slip_y(2));
-    // slip at a searched position whose word fails: not corrected
+    // slips at searched positions whose words fail: not corrected
     push_frame(.word_damage(3), .slip_x(3));
+    push_frame(.word_damage(3));
     // both slips at a searched position with a valid word: corrected
     push_frame();
     push_frame(.word_damage(1));
@@ -549,7 +587,7 @@ module tb_nyk_cpr_frame;
       channel_x = rng.below(4);
       channel_y = rng.below(4);
       new_link(rng.below(9));
-      push_lead(round);
+      void'(push_lead(round));
       for (int i = 0; i < 8; i++) begin
         push_frame(.header_gap(gaps[i]), .gap_symbol(4 + rng.below(24)));
       end
@@ -574,18 +612,19 @@ module tb_nyk_cpr_frame;
       channel_x = rng.below(4);
       channel_y = rng.below(4);
       new_link(rng.below(9));
-      push_lead();
-      for (int f = 0; f < 14; f++) begin
+      void'(push_lead());
+      for (int f = 0; f < 16; f++) begin
         int kind = rng.chance(0.1) ? 2 : rng.below(2);
         if (tx_countdown == 0 && tx_rate == tx_next && rng.chance(0.2)) announce(rng.below(9));
-        push_frame(.kind(kind), .errors_x(rng.below(7)), .errors_y(rng.below(7)),
-                   .word_damage(rng.chance(0.2) ? 1 + rng.below(3) : 0),
-                   .slip_x(rng.chance(0.15) ? 1 + rng.below(3) : 0),
-                   .slip_y(rng.chance(0.15) ? 1 + rng.below(3) : 0),
-                   .header_gap(rng.chance(0.2) ? 1 + rng.below(30) : 0),
-                   .gap_symbol(rng.below(32)));
+        push_frame(
+            .kind(kind), .errors_x(rng.below(6)), .errors_y(rng.below(6)),
+            .word_boundaries(rng.below(3)), .word_damage(rng.chance(0.2) ? 1 + rng.below(3) : 0),
+            .slip_x(rng.chance(0.1) ? 1 + rng.below(3) : 0),
+            .slip_y(rng.chance(0.1) ? 1 + rng.below(3) : 0),
+            .header_gap(rng.chance(0.2) ? 1 + rng.below(30) : 0), .gap_symbol(rng.below(32)));
+        send();
         // settings change between frames, read by the decisions from a known cycle
-        if (rng.chance(0.3)) threshold = 3'(rng.below(7));
+        if (rng.chance(0.3)) threshold = 3'(2 + rng.below(5));
         if (rng.chance(0.3)) slip_threshold = 3'(rng.below(5));
         if (rng.chance(0.1)) correct_enable = ~correct_enable;
         if (rng.chance(0.1)) hunt_enable = ~hunt_enable;
