@@ -13,6 +13,9 @@ rtl/nyk_cpr_phase.v
 rtl/nyk_cpr_rotate.v
 rtl/nyk_cpr_rotate_fix.v
 // frame tracker
+rtl/nyk_cpr_frame_match.v
+rtl/nyk_cpr_frame_word.v
+rtl/nyk_cpr_frame_track.v
 rtl/nyk_cpr_frame.v
 // registers
 rtl/nyk_cpr_csr.v
