@@ -1,0 +1,1 @@
+from .model import run  # noqa: F401
