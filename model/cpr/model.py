@@ -161,15 +161,13 @@ def read(result, writes, address, cycle, counters):
     return 0, r.SLVERR
 
 
-def assemble(epoch, base_i, base_q, out_valid, out_data, out_user):
-    """Lookahead fix, marks and ACQUIRED on the valid beats of an epoch, into the outputs."""
-    tracker = epoch.tracker
-    cycles = tracker.valid_cycles
+def lookahead(decisions, cycles):
+    """Quarter-turn fix per valid beat and slot, sideband marks and ACQUIRED per valid beat."""
     beats = len(cycles)
     fix = np.zeros((beats, 4), np.int64)
     marks = np.zeros(beats, np.int64)
     acquired_cycles, acquired_values = [-1], [0]
-    for d in epoch.decisions:
+    for d in decisions:
         first = max(d.beat_cycle, d.cycle - STAGE_FIX)
         low = np.searchsorted(cycles, first, side="left")
         high = np.searchsorted(cycles, d.cycle - 29, side="right")
@@ -191,6 +189,15 @@ def assemble(epoch, base_i, base_q, out_valid, out_data, out_user):
             acquired_values.append(d.acquired)
     index = np.searchsorted(np.asarray(acquired_cycles), cycles, side="right") - 1
     acquired = np.asarray(acquired_values)[index]
+    return fix & 3, marks, acquired
+
+
+def assemble(epoch, base_i, base_q, out_valid, out_data, out_user):
+    """Lookahead fix, marks and ACQUIRED on the valid beats of an epoch, into the outputs."""
+    tracker = epoch.tracker
+    cycles = tracker.valid_cycles
+    beats = len(cycles)
+    fix, marks, acquired = lookahead(epoch.decisions, cycles)
     enabled = tracker.enabled.astype(bool)
     out_i = np.zeros((beats, 4), np.int64)
     out_q = np.zeros((beats, 4), np.int64)

@@ -73,6 +73,8 @@ class Tracker:
         self.quadrant_steps = [(0, 0, 0)]   # (cycle from, K of X, K of Y)
         self.used = np.zeros((2, beats), np.int64)
         self.decisions = []
+        self.agreements = 0             # agreeing positions tested in HUNT
+        self.hunted = 0                 # positions tested in HUNT
 
     # SYMBOLS
     def symbols(self, p, low, high):
@@ -102,8 +104,8 @@ class Tracker:
             i, q, a = self.symbols(p, position + 8, position + 16)
             i, q = quarter_turn(i, q, (-turns[p]) & 3)
             soft.append(np.stack([i, 2 * a - np.abs(i), q, 2 * a - np.abs(q)], axis=1))
-        first = np.zeros(32, np.int64)
-        second = np.zeros(32, np.int64)
+        first = np.zeros(32, soft[0].dtype)
+        second = np.zeros(32, soft[0].dtype)
         for j in range(32):
             m = j >> 2
             first[j] = soft[m & 1][(m >> 1), j & 3]
@@ -167,13 +169,16 @@ class Tracker:
             agree = (enabled & (distance[0] <= threshold) & (distance[1] <= threshold)
                      & ((best[0] >> 2) == (best[1] >> 2)) & (cycles < self.end))
             for offset in np.flatnonzero(agree):
+                self.agreements += 1
                 position = start + int(offset)
                 turns = [int(best[p][offset]) & 3 for p in range(2)]
                 word, fields = self.read_word(position, turns)
                 if fields is not None:
+                    self.hunted += int(np.sum((enabled & (cycles < self.end))[:offset + 1]))
                     tau = int(best[0][offset]) >> 2
                     match = [(tau, turns[p], int(distance[p][offset]), True) for p in range(2)]
                     return position, int(cycles[offset]), match, word, fields
+            self.hunted += int(np.sum(enabled & (cycles < self.end)))
             start = stop
         return None
 
