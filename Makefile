@@ -54,6 +54,7 @@ model:
 accuracy:
 	$(PYTHON) model/accuracy.py
 	$(PYTHON) model/est_accuracy.py
+	$(PYTHON) model/cpr_accuracy.py
 
 synth:
 	$(call SYNTH_CMD,$(TOP),rtl/nyk_fec_z256.f,$(BUILD_DIR)/synth)
