@@ -24,13 +24,12 @@ def file_list(path, seen=None):
     """Every source named by a .f file, following -f and include folders."""
     seen = [] if seen is None else seen
     with open(path) as handle:
-        tokens = handle.read().split()
+        tokens = []
+        for line in handle:
+            tokens += line.split("//")[0].split("#")[0].split()
     index = 0
     while index < len(tokens):
         token = tokens[index]
-        if token.startswith("//") or token.startswith("#"):
-            index += 1
-            continue
         if token in ("-f", "-F"):
             file_list(os.path.join(ROOT, tokens[index + 1]), seen)
             index += 2
