@@ -353,3 +353,87 @@ README carries it.
        check predicts every frame decision of our transmitter exactly.
      - ``top_loop_request_edge``, ``top_loop_request_toggle`` and every
        top-level test through the policy check
+
+Carrier-phase recovery
+----------------------
+
+The carrier-phase recovery's plan was reviewed in the same way by a reviewer
+who read only the requirements, the codec's frame format and the plan. The
+reviewer recomputed the header distance (14 bits), the false-match rate at
+shifted positions, the oscillator step, the latency and the frequency loop's
+margin and found them sound. The failing cases below were fixed in the
+specification (``doc/cpr_interface.rst``) before the RTL was written. The
+top-level tests named after them carry the case number (``cpr_cr01_...`` for
+CPR-01).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CPR-01
+     - Locked at Es/N0 = 12.7 dB (BER 2e-2), a quarter-turn step in X. If a
+       slip needs a control word read on hard decisions, neither copy passes
+       at the next header in about a quarter of runs, so a second frame is
+       lost, and at 10 dB X can stay rotated for five headers and the codec
+       drops lock.
+     - high
+     - In lock a slip is decided from the alignment word alone with its own
+       threshold T_slip (at most 4), with the other polarization matching at
+       the same position. The control word is read softly from both copies.
+       A failed length is predicted from the rate state and confirmed among
+       the nine lengths, where a correction also needs a valid word.
+     - ``cpr_cr01_slip_ber`` (through the demapper and the codec, lost
+       frames counted), ``cpr_slip_ber``, ``cpr_slip_cw_fail``,
+       ``cpr_rate_lost_announce``, ``cpr_system_slips``, the false-correction
+       run of ``make accuracy``
+   * - CPR-02
+     - With W = 8 in traffic firmware writes W = 4. A running window sum keeps
+       eight stale cycle metrics for ever and pulls the estimate towards the
+       phase of the write cycle, which gives slips in every frame until
+       reset. The same happens after reset if the history is subtracted
+       ungated.
+     - high
+     - The window sum is the masked sum of the valid beats within +-W in every
+       cycle, a masked adder tree over a fixed 17-cycle delay line that reset
+       clears.
+     - ``cpr_cr02_window_write`` (W up and down in traffic, bit-exact with
+       the model), ``cpr_bps_unit`` (writes of W in every cycle and across
+       resets), ``cpr_model_window_write``
+   * - CPR-03
+     - An X symbol with Q = -128 inside a correction window under a quarter
+       turn gives I = +128, which wraps to -128, a full-scale symbol of the
+       wrong sign.
+     - medium
+     - The rotator saturates symmetrically to -127..127 before every quarter
+       turn.
+     - ``cpr_cr03_min_value`` (-128 on either axis inside a correction
+       window), ``cpr_rotate_unit_fixed``
+   * - CPR-04
+     - At T = 6 a frame-less stream gives a candidate in both polarizations
+       with a valid control word about once every 70 s, so a block that
+       acquires on one header flags itself acquired and applies random
+       quadrants.
+     - medium
+     - Acquired only when a second header confirms at the first one's length.
+       The first header's rotations apply provisionally from its first
+       symbol, so acquisition still starts at the first header.
+     - ``cpr_cr04_frameless`` (the flag stays low), ``cpr_frameless_candidates``
+       (candidates that never confirm), ``cpr_model_frame_less``, the
+       false-acquisition run of ``make accuracy``
+   * - CPR-05
+     - Locked with X slipped, a header with a 10-cycle valid gap after its
+       second beat is decided about 23 cycles after its start, so a 16-cycle
+       lookahead lets its first beats leave uncorrected.
+     - low
+     - The specification states the longest span of a header (23 cycles from
+       its first to its last beat, a gap of 15 or 16 invalid cycles) for
+       which the correction starts at its first symbol. The lookahead is 31
+       cycles within the 64-cycle latency. Beyond it the header beats that
+       have left keep the old rotation and the payload is always corrected.
+     - ``cpr_cr05_gap_header`` (slot 0) and ``cpr_cr05_gap_header_slot2``
+       (slot 2), each at and beyond the limit, ``cpr_gaps``
