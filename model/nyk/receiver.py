@@ -21,6 +21,10 @@ RX_RATE_RESET = 8
 RELEASE_SPACING = 200
 # Cycles from the beat that decides a length to the close, at most
 CLOSE_REACH = 64
+# A header is tested on the valid beat this many beats after the one holding
+# its first bit, and LOCKED changes this many cycles after that test.
+TEST_BEATS = 8
+LOCK_DELAY = 7
 
 HUNT = "HUNT"
 CHECK = "CHECK"
@@ -59,6 +63,7 @@ class Frame:
     confirmed: bool = False
     stamp: int = -1       # cycle of the last LLR
     decided_cycle: int = -1   # earliest cycle at which the outcome is known
+    tested_cycle: int = -1    # test of the header that decides the outcome, -1 past the trace
     latest_cycle: int = -1    # cycle by which all nine lengths have been seen
     outcome: str = ""     # closed, spaced, lock_lost, speculative, open
     columns: np.ndarray = None
@@ -184,6 +189,11 @@ class _Stream:
         """Cycle of a bit, or of the last beat when the trace ends before it."""
         return int(self.cycles[min(bit // LANES, self.cycles.size - 1)])
 
+    def test_cycle(self, position):
+        """Cycle of the beat on which the header at position is tested, None past the trace."""
+        beat = position // LANES + TEST_BEATS
+        return int(self.cycles[beat]) if beat < self.cycles.size else None
+
     def good(self, position):
         return bool(self.good_mask[position])
 
@@ -267,6 +277,16 @@ class _Receiver:
         record.update(extra)
         self.out.events.append(record)
 
+    def tested(self, decided_bit):
+        """Test cycle of the header whose alignment word ends at decided_bit, -1 past the trace."""
+        cycle = self.stream.test_cycle(decided_bit - ALIGN_BITS + 1)
+        return -1 if cycle is None else cycle
+
+    def lock_change(self, kind, decided_bit):
+        """A lock event with the cycle from which LOCKED shows it, None past the trace."""
+        tested = self.tested(decided_bit)
+        self.event(kind, decided_bit, shown=None if tested < 0 else tested + LOCK_DELAY)
+
     def accept(self, control, bit):
         self.rate.accept(control)
         request = control["request"]
@@ -309,6 +329,7 @@ class _Receiver:
         last_bit = frame.start + frame_bits(rate, self.lift) - 1
         frame.stamp = self.stream.cycle_of(last_bit)
         frame.decided_cycle = self.stream.cycle_of(decided_bit)
+        frame.tested_cycle = self.tested(decided_bit)
         frame.latest_cycle = self.stream.cycle_or_end(latest_bit)
         frame.columns = self.write_columns(frame, 28 + rate, last_bit + 1)
         self.out.transactions.append({"kind": "close", "frame": frame.index, "rate": rate,
@@ -325,6 +346,7 @@ class _Receiver:
     def abort(self, frame, reason, decided_bit, latest_bit):
         frame.outcome = reason
         frame.decided_cycle = self.stream.cycle_of(decided_bit)
+        frame.tested_cycle = self.tested(decided_bit)
         frame.latest_cycle = self.stream.cycle_or_end(latest_bit)
         self.write_columns(frame, 36, decided_bit + 1)
         self.out.transactions.append({"kind": "abort", "frame": frame.index, "reason": reason,
@@ -421,7 +443,7 @@ class _Receiver:
                 if good_headers == GOOD_TO_LOCK:
                     state = LOCKED
                     misses = 0
-                    self.event("locked", position + ALIGN_BITS - 1)
+                    self.lock_change("locked", position + ALIGN_BITS - 1)
                     continue
                 expected = self.rate.expected()
                 control = stream.control_word(position)
@@ -446,7 +468,7 @@ class _Receiver:
                     decided = max(position + ALIGN_BITS - 1, previous_decided)
                     latest = max(position + ALIGN_BITS - 1, previous_latest)
                     self.abort(frame, "lock_lost", decided, latest)
-                    self.event("lock_lost", decided)
+                    self.lock_change("lock_lost", decided)
                     state = HUNT
                     search_from = position + 1
                     continue

@@ -133,6 +133,22 @@ def test_lock_after_three_good_headers():
     equal(result.counts["headers_missed"], 0)
     equal(result.aborted(), [])
 
+def test_lock_timing():
+    """LOCKED changes 7 cycles after the test beat, 8 beats after the header's first bit."""
+    for offset in (0, 5):
+        line = Line(TABLE, [8] * 12, offset=offset)
+        for k in range(4, 9):
+            line.flip_align(k, 20)
+        trace, result = run_line(line, gaps=True)
+
+        def test_beat(k):
+            return trace[line.starts[k] // 16 + 8][0]
+
+        changes = [(e["kind"], e["shown"]) for e in result.events
+                   if e["kind"] in ("locked", "lock_lost")]
+        equal(changes, [("locked", test_beat(2) + 7), ("lock_lost", test_beat(8) + 7),
+                        ("locked", test_beat(11) + 7)])
+
 def test_check_miss_restarts_hunt():
     line = Line(TABLE, [4] * 9)
     line.flip_align(1, 20)

@@ -171,6 +171,12 @@ def check(expected, sessions, closes, events, status, summary, problems):
         failures.append(f"rx_locked rose {len(rises)} times, model {len(model_locks)}")
     if len(falls) != counts["locks_lost"]:
         failures.append(f"rx_locked fell {len(falls)} times, model {counts['locks_lost']}")
+    for name, kind, seen in (("rose", "locked", rises), ("fell", "lock_lost", falls)):
+        want = [e["shown"] for e in expected["events"]
+                if e["kind"] == kind and e["shown"] is not None]
+        if seen != want:
+            failures.append(f"rx_locked {name} at {seen[:6]}, the model's lock timing gives "
+                            f"{want[:6]}")
     model_per_lock = []
     for index, event in enumerate(model_locks):
         following = model_locks[index + 1]["cycle"] if index + 1 < len(model_locks) else float("inf")
