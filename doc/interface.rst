@@ -386,6 +386,10 @@ COUNTDOWN = 0.
 REQUEST carries our own request: the recommender's output while the receiver
 is locked and 8 while it is not.
 
+STATUS shows the frame decided last. TX_RATE is its CURRENT, TX_NEXT its NEXT,
+and TX_PENDING is 1 when the two differ. A frame's values are shown from the
+cycle after its decision, 3 cycles before its first beat.
+
 Receive path
 ------------
 
@@ -441,6 +445,15 @@ Failed control words and missed headers are counted only in LOCKED. The frame
 that loses lock counts its missed header but no failed word, and a discarded
 second copy (below) counts nothing. RX_RATE is 8 after reset and follows the
 rate of every frame written to a buffer.
+
+A header is tested on valid beat k + 8, where beat k holds the header's first
+bit. At lane offset 0 this is the beat after the header, and at any other
+offset the beat that holds its last bit. When the test beat of the third good
+header is on ``s_llr`` in cycle b, the receiver is locked from cycle b + 7.
+Lock is lost from cycle b + 7 of the test that decides the fifth consecutive
+miss. That is the test of the missed header itself or, when the length of the
+frame before it is decided later, the test that decides that length.
+STATUS.LOCKED, our REQUEST and the estimator all follow this lock state.
 
 Control word reception
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -598,7 +611,9 @@ The estimator measures Es/N0 once per received frame from the magnitudes of
 its LLRs, in two lane classes selected by EST_CONFIG.LANE_CLASS (lane i is in
 class 1 when bit i is set). The estimate is a signed 16-bit number in units of
 1/256 dB (ESTIMATE.ES_N0). Pre-FEC bit errors are the final check's corrected
-bits over its sent bits.
+bits over its sent bits. Only the beats of cycles in which the receiver is
+locked are counted, so the first window after lock starts with the beat of
+cycle b + 7 (see `Header search and lock`_).
 
 The lane classes follow the line's 16QAM mapping. Stream bits 4m..4m+3 form
 one symbol with I = (1 - 2b0)(1 + 2b1) and Q = (1 - 2b2)(1 + 2b3), so b0 and b2
@@ -633,8 +648,14 @@ cycle t + 1 and ``s_axil_bvalid`` rises in cycle t + 2. A read accepted in cycle
 t answers in cycle t + 2. One write and one read can be outstanding, and each
 ready stays low from its handshake until the response has been taken. Every
 "same cycle" rule below refers to cycle t + 1 of the write. ``irq`` follows
-IRQ_STATUS one cycle later, and STATUS and ESTIMATE show their inputs one
-cycle late.
+IRQ_STATUS one cycle later.
+
+A read accepted in cycle t (the ``s_axil_ar`` handshake) returns the register
+as it stands at the end of cycle t, with every write that took effect by then.
+STATUS and ESTIMATE show the block's state directly, and a read accepted in
+cycle t shows each of their fields as it is in cycle t. For example,
+STATUS.LOCKED read in cycle b + 6 after the third good header's test is 0, and
+read in cycle b + 7 it is 1.
 
 .. list-table::
    :header-rows: 1
