@@ -847,13 +847,13 @@ def add_cut_frame(run, segment, line_frames, events):
 def reset_cover(run, segment, transactions, line_frames, report, summary):
     """What was in flight when the reset that ends this segment came."""
     from check_top import segment_span, framing, latency
-    from est_check import CLOSE_DELAYS
+    from est_check import CLOSE_DELAY
     if segment + 1 not in run["segments"]:
         return
     base, last_global = segment_span(run, segment)
     last = last_global - base
-    in_decode = [f for f in transactions.closed()
-                 if f.decided_cycle + min(CLOSE_DELAYS) <= last < f.stamp + latency(f.rate)]
+    in_decode = [f for f in transactions.closed() if f.tested_cycle >= 0
+                 and f.tested_cycle + CLOSE_DELAY <= last < f.stamp + latency(f.rate)]
     peer_mid = [p for p in run["peer"] if p["start"] <= last_global < p["end"]]
     rows = run["sinfo"].get(segment, [])
     per_frame = 24 * run["lift"] // 64

@@ -22,9 +22,6 @@ ALIGN_WORD = 0x4333BB8682D831EA
 ALIGN_MASK = (1 << 64) - 1
 RATE_RESET = 8
 REQUEST_UNLOCKED = 8
-# REQUEST must be 8 in a frame whose last this many cycles were surely out of
-# lock, since the delay from the lock events to rx_locked is not specified.
-REQUEST_LOCK_WINDOW = 256
 # Accepted requests this close to a decision of ours are counted as landing on it.
 LANDING_SPAN = 16
 # An information frame complete in cycle t goes into the first frame starting at t + 200 or later.
@@ -542,7 +539,7 @@ def check_transmit(run, segment, report, summary, shifts, events):
         report.fail(f"seg {segment}: {message}")
     targets = (tx_policy.config_timeline(csr_rows, effects), bounds.timeline())
     lock = tx_policy.lock_timeline(events)
-    for message in tx_policy.check(frames, targets, lock, REQUEST_LOCK_WINDOW, summary):
+    for message in tx_policy.check(frames, targets, lock, summary):
         report.fail(f"seg {segment}: {message}")
     spans, pinned = bounds.summary()
     summary["peer_requests_accepted"] = summary.get("peer_requests_accepted", 0) + len(accepted)
@@ -876,13 +873,21 @@ def check_counters(run, segment, events, report, summary):
 
 
 # STATUS AND INTERRUPT
-STATUS_SLACK = 64
+# A frame's TX_RATE, TX_NEXT and TX_PENDING show from this many cycles before its first beat.
+TX_STATUS_LEAD = 3
 IRQ_SLACK = 300
 EVENT_BITS = {"lock_lost": 0, "frame_dropped": 1, "uncorrectable": 2, "framing_error": 3,
               "frame_stopped": 4, "rx_rate_change": 5}
 
 
+def edge_reads(edges, cycles):
+    """Reads accepted in the cycle before an edge and in the edge's own cycle."""
+    taken = set(cycles)
+    return sum(1 for e in edges if e - 1 in taken), sum(1 for e in edges if e in taken)
+
+
 def check_status(run, segment, transactions, line_frames, report, summary):
+    """Every STATUS read against the state of its handshake cycle."""
     model_events = transactions.events
     request = tx_policy.Timeline(RATE_RESET)
     for cycle, value in tx_policy.accepted_requests(model_events):
@@ -893,31 +898,58 @@ def check_status(run, segment, transactions, line_frames, report, summary):
         if event["kind"] == "rx_rate_change":
             rx_rate.add(event["cycle"] - frame_period(8), event["cycle"] + 200, event["value"])
     tx = tx_policy.Timeline((RATE_RESET, RATE_RESET, 0))
+    tx_edges = []
+    shown = (RATE_RESET, RATE_RESET, 0)
     for frame in line_frames:
-        tx.add(frame["start"] - 64, frame["start"] + 8,
-               (frame["rate"], frame["next"], int(frame["next"] != frame["rate"])))
+        value = (frame["rate"], frame["next"], int(frame["next"] != frame["rate"]))
+        tx.add(frame["start"] - TX_STATUS_LEAD, frame["start"] - TX_STATUS_LEAD, value)
+        if value != shown:
+            tx_edges.append(frame["start"] - TX_STATUS_LEAD)
+            shown = value
+    # The frame after the last whole one in the trace is decided but not seen
+    tx_known = (line_frames[-1]["start"] + frame_period(line_frames[-1]["rate"]) - TX_STATUS_LEAD
+                if line_frames else 0)
+    lock_edges = [e["shown"] for e in model_events
+                  if e["kind"] in ("locked", "lock_lost") and e["shown"] is not None]
+
+    rows = [row for row in run["csr"].get(segment, []) if row[3] == "R"]
+    cycles = tx_policy.handshakes(run["dir"], segment)
+    if rows and (cycles is None or len(cycles[1]) != len(rows)):
+        report.fail(f"seg {segment}: the AXI trace lacks the handshakes of the reads, so STATUS "
+                    "cannot be checked")
+        return
+    read_cycles = cycles[1] if rows else []
     checked = 0
-    for row in run["csr"].get(segment, []):
-        if row[3] != "R" or int(row[4], 16) & ~3 != 0x010:
+    status_cycles = []
+    for row, t in zip(rows, read_cycles):
+        if int(row[4], 16) & ~3 != 0x010 or int(row[7]) != 0:
             continue
-        start, end, value = int(row[1]) - STATUS_SLACK, int(row[2]), int(row[5], 16)
+        value = int(row[5], 16)
+        status_cycles.append(t)
         fields = {"LOCKED": value & 1, "TX_PENDING": value >> 1 & 1, "RX_RATE": value >> 4 & 15,
                   "TX_RATE": value >> 8 & 15, "TX_NEXT": value >> 12 & 15,
                   "PEER_REQUEST": value >> 16 & 15, "OUR_REQUEST": value >> 20 & 15}
-        allowed = {"LOCKED": {int(v) for v in lock.possible(start, end)},
-                   "RX_RATE": rx_rate.possible(start, end),
-                   "PEER_REQUEST": request.possible(start, end)}
-        tx_values = tx.possible(start, end)
-        allowed["TX_RATE"] = {v[0] for v in tx_values}
-        allowed["TX_NEXT"] = {v[1] for v in tx_values}
-        allowed["TX_PENDING"] = {v[2] for v in tx_values}
+        allowed = {"LOCKED": {int(v) for v in lock.possible(t, t)},
+                   "RX_RATE": rx_rate.possible(t, t),
+                   "PEER_REQUEST": request.possible(t, t)}
+        if t < tx_known:
+            tx_values = tx.possible(t, t)
+            allowed["TX_RATE"] = {v[0] for v in tx_values}
+            allowed["TX_NEXT"] = {v[1] for v in tx_values}
+            allowed["TX_PENDING"] = {v[2] for v in tx_values}
         allowed["OUR_REQUEST"] = {REQUEST_UNLOCKED} if allowed["LOCKED"] == {0} else set(range(9))
         wrong = [f"{k} {fields[k]} not in {sorted(v)}" for k, v in allowed.items()
                  if fields[k] not in v]
         checked += 1
         if wrong:
-            report.fail(f"seg {segment}: STATUS {value:08x} read at {row[2]}: " + ", ".join(wrong))
+            report.fail(f"seg {segment}: STATUS {value:08x} read at {t}: " + ", ".join(wrong))
     summary["status_checked"] = summary.get("status_checked", 0) + checked
+
+    # Reads next to an edge, which a one-cycle error would turn
+    for name, edges in (("lock", lock_edges), ("tx", tx_edges)):
+        before, at = edge_reads(edges, status_cycles)
+        summary[f"{name}_reads_before"] = summary.get(f"{name}_reads_before", 0) + before
+        summary[f"{name}_reads_at"] = summary.get(f"{name}_reads_at", 0) + at
 
 
 def check_irq(run, segment, transactions, events, report, summary):

@@ -4,6 +4,7 @@ import os
 
 import numpy as np
 
+import tx_policy
 from nyk import estimator
 
 LANES = 16
@@ -20,22 +21,14 @@ UPDATE_DELAY = 55
 # The encoder samples our request this long before a frame's first beat.
 REQUEST_LEAD = 4
 
-# Cycles from the model's lock event to the change of rx_locked. The
-# specification does not give them, so every value is tried and the run
-# must match the model for at least one fixed choice of both delays.
-LOCK_DELAYS = range(1, 17)
-# Cycles from the beat that decides a frame's length to its close pulse. A
-# frame in LOCKED closes only once the alignment word after it has been
-# tested, and the design note puts that close 18 or 19 cycles after the
-# stamp at full size, which is 14 or 15 after the deciding beat.
-CLOSE_DELAYS = (14, 15)
+# Cycles from the test of the header that decides a frame's length to its
+# close pulse, from the design note.
+CLOSE_DELAY = 10
 
-# Further windows that the specification leaves open, each taken as wide as
-# it allows rather than narrowed to what the design does:
+# Windows that the specification leaves open, each taken as wide as it
+# allows rather than narrowed to what the design does:
 # * an estimate lands 1 to 96 cycles after its pulse and our request in the
 #   same cycle or the next, so both may hold either value in that span,
-# * a read shows the state of any cycle from two before its request to the
-#   cycle its data is taken, since the handshake cycle is not traced,
 # * an estimate is taken as locked when its pulse was honoured; a lock loss
 #   within its landing span is not modelled,
 # * the recommender uses the table committed by the update cycle, taken
@@ -132,29 +125,31 @@ def beat_histograms(cycles, llr, lane_class):
 
 
 # WINDOWS
-def close_points(transactions):
-    """Cycle of the beat that decides each closed frame's length, in order.
+def close_pulses(transactions):
+    """Close pulse of every frame that the receiver closed, in order.
 
     Sync closes a frame that the release spacing rule drops like any other.
     """
-    return sorted(frame.decided_cycle for frame in transactions.ends())
+    return sorted(frame.tested_cycle + CLOSE_DELAY for frame in transactions.ends()
+                  if frame.tested_cycle >= 0)
 
 
-def lock_periods(events, delay):
+def lock_periods(events):
+    """[first, end) of every locked span, end None while still locked."""
     periods = []
     for event in events:
+        if event["kind"] not in ("locked", "lock_lost") or event["shown"] is None:
+            continue
         if event["kind"] == "locked":
-            periods.append([event["cycle"] + delay, None])
+            periods.append([event["shown"], None])
         elif event["kind"] == "lock_lost" and periods and periods[-1][1] is None:
-            periods[-1][1] = event["cycle"] + delay
+            periods[-1][1] = event["shown"]
     return periods
 
 
-def hypothesis_windows(points, periods, cycles, close_delay):
+def estimate_windows(pulses, periods, cycles):
     """Honoured pulses with the beat range of each window, and the count of pulses
-    ignored for their spacing, for one timing choice."""
-    pulses = [decided + close_delay for decided in points]
-    pulses.sort()
+    ignored for their spacing."""
     windows = []
     ignored = 0
     last = None
@@ -175,22 +170,23 @@ def hypothesis_windows(points, periods, cycles, close_delay):
 
 
 # OBSERVATIONS
-def observations(csr_rows, line_frames):
+def observations(csr_rows, read_cycles, line_frames):
+    """STATUS and ESTIMATE reads with their handshake cycles, and our frames' requests."""
     reads = []
-    for row in csr_rows:
-        if row[3] != "R" or int(row[7]) != 0:
+    for row, cycle in zip((row for row in csr_rows if row[3] == "R"), read_cycles):
+        if int(row[7]) != 0:
             continue
         address = int(row[4], 16) & ~3
         if address in (0x010, 0x014):
-            reads.append((address, int(row[1]), int(row[2]), int(row[5], 16)))
+            reads.append((address, cycle, int(row[5], 16)))
     requests = [(f["start"], f["request"]) for f in line_frames]
     return reads, requests
 
 
 class Observer:
-    """ESTIMATE (value, valid) and our request of one window set, built as far as needed."""
+    """ESTIMATE (value, valid) and our request, built as far as needed."""
 
-    def __init__(self, group, falls, running, lift, committed):
+    def __init__(self, windows, falls, running, lift, committed):
         self.running = running
         self.committed = committed
         self.model = estimator.Estimator(lift)
@@ -198,9 +194,9 @@ class Observer:
         self.request = Sequence(REQUEST_UNLOCKED)
         self.current = (0, REQUEST_UNLOCKED)
         self.estimates = []
-        changes = [(low + 1, high + LANDING_MAX, "estimate", window)
-                   for window, (low, high) in zip(group["key"], group["pulses"])]
-        changes += [(low, high, "fall", None) for low, high in falls]
+        changes = [(pulse + 1, pulse + LANDING_MAX, "estimate", (low, high))
+                   for low, high, pulse in windows]
+        changes += [(fall, fall, "fall", None) for fall in falls]
         self.changes = sorted(changes, key=lambda c: (c[0], c[1]))
         self.next = 0
 
@@ -211,8 +207,8 @@ class Observer:
             self.next += 1
             value, request = self.current
             if kind == "fall":
-                self.estimate.add(earliest + 1, latest + 1, (value, 0))
-                self.request.add(earliest, latest + 1, REQUEST_UNLOCKED)
+                self.estimate.add(earliest, latest, (value, 0))
+                self.request.add(earliest, latest, REQUEST_UNLOCKED)
                 self.current = (value, REQUEST_UNLOCKED)
                 continue
             low, high = window
@@ -229,7 +225,7 @@ class Observer:
             chooser.current = request
             request = chooser.update(result)
             self.current = (result & 0xFFFF, request)
-            self.estimate.add(earliest + 1, latest + 1, (result & 0xFFFF, 1))
+            self.estimate.add(earliest, latest + 1, (result & 0xFFFF, 1))
             self.request.add(earliest, latest + 1, request)
 
     def finish(self):
@@ -237,38 +233,40 @@ class Observer:
         return self.estimates
 
 
-def compare(observer, reads, requests, stop_at_first):
-    """Mismatches of the observations against one window set, in time order."""
-    items = [(end, "read", address, start, data) for address, start, end, data in reads]
-    items += [(start - REQUEST_LEAD, "request", None, start, seen) for start, seen in requests]
+def compare(observer, reads, requests):
+    """Mismatches of the observations against the model, in time order.
+
+    A read shows the cycle of its handshake and a frame carries the request
+    of its decision cycle.
+    """
+    items = [(cycle, "read", address, data) for address, cycle, data in reads]
+    items += [(start - REQUEST_LEAD, "request", start, seen) for start, seen in requests]
     items.sort(key=lambda item: item[0])
     mismatches = []
     counts = {"estimate_reads": 0, "request_reads": 0, "requests": 0}
-    for last, kind, address, start, data in items:
-        observer.advance(last)
+    for cycle, kind, address, data in items:
+        observer.advance(cycle)
         if kind == "request":
-            allowed = observer.request.possible(last - 1, last)
+            allowed = observer.request.possible(cycle, cycle)
             counts["requests"] += 1
             if data not in allowed:
-                mismatches.append(f"REQUEST {data} in our frame at {start}, model "
+                mismatches.append(f"REQUEST {data} in our frame at {address}, model "
                                   f"{sorted(allowed)}")
         elif address == 0x014:
             seen = (data & 0xFFFF, data >> 31 & 1)
-            allowed = observer.estimate.possible(start - 2, last)
+            allowed = observer.estimate.possible(cycle, cycle)
             counts["estimate_reads"] += 1
             if seen not in allowed:
-                mismatches.append(f"ESTIMATE read at {last} gave {seen[0]:04x} valid {seen[1]}, "
+                mismatches.append(f"ESTIMATE read at {cycle} gave {seen[0]:04x} valid {seen[1]}, "
                                   "model " + ", ".join(f"{v:04x} valid {k}"
                                                        for v, k in sorted(allowed)))
         else:
             seen = data >> 20 & 15
-            allowed = observer.request.possible(start - 2, last)
+            allowed = observer.request.possible(cycle, cycle)
             counts["request_reads"] += 1
             if seen not in allowed:
-                mismatches.append(f"STATUS.OUR_REQUEST read at {last} gave {seen}, model "
+                mismatches.append(f"STATUS.OUR_REQUEST read at {cycle} gave {seen}, model "
                                   f"{sorted(allowed)}")
-        if mismatches and stop_at_first:
-            break
     return mismatches, counts
 
 
@@ -290,7 +288,13 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
     lift = run["lift"]
     llr_rows = run["llr"][segment]
     csr_rows = run["csr"].get(segment, [])
-    reads, requests = observations(csr_rows, line_frames)
+    cycles = tx_policy.handshakes(run["dir"], segment)
+    read_count = sum(1 for row in csr_rows if row[3] == "R")
+    if cycles is None or len(cycles[1]) != read_count:
+        report.fail(f"seg {segment}: the AXI trace lacks the handshakes of the {read_count} "
+                    "reads, so the estimator cannot be checked")
+        return
+    reads, requests = observations(csr_rows, cycles[1], line_frames)
     if not llr_rows:
         # Nothing received, so the receiver never locks and every REQUEST is 8.
         for start, seen in requests:
@@ -299,7 +303,7 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
                             "nothing received")
         summary["requests_compared"] = summary.get("requests_compared", 0) + len(requests)
         return
-    cycles = np.asarray([int(r[1]) for r in llr_rows], dtype=np.int64)
+    beat_cycles = np.asarray([int(r[1]) for r in llr_rows], dtype=np.int64)
     llr = np.asarray([[int(v) for v in r[2:18]] for r in llr_rows], dtype=np.int64)
     writes = sum(1 for row in csr_rows if row[3] == "W")
     effects = write_effects(run["dir"], segment, writes)
@@ -308,92 +312,38 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
                     "so the estimator cannot be modelled")
         return
     lane_class, committed = register_history(csr_rows, effects)
-    running = beat_histograms(cycles, llr, lane_class)
-    points = close_points(transactions)
+    running = beat_histograms(beat_cycles, llr, lane_class)
 
-    # HYPOTHESES GROUPED BY WINDOWS AND PULSES
-    groups = {}
-    for lock_delay in LOCK_DELAYS:
-        periods = lock_periods(transactions.events, lock_delay)
-        for close_delay in CLOSE_DELAYS:
-            windows, ignored = hypothesis_windows(points, periods, cycles, close_delay)
-            key = tuple((low, high) for low, high, _ in windows)
-            # Pulses belong to the key as well, as they choose the table
-            identity = (key, tuple(pulse for _, _, pulse in windows))
-            group = groups.setdefault(identity, {"key": key, "falls": {}, "choices": [],
-                                            "pulses": [[p, p] for _, _, p in windows],
-                                            "ignored": ignored})
-            for k, (_, _, pulse) in enumerate(windows):
-                group["pulses"][k][0] = min(group["pulses"][k][0], pulse)
-                group["pulses"][k][1] = max(group["pulses"][k][1], pulse)
-            for k, (_, fall) in enumerate(periods):
-                if fall is not None:
-                    low, high = group["falls"].get(k, (fall, fall))
-                    group["falls"][k] = (min(low, fall), max(high, fall))
-            group["choices"].append((lock_delay, close_delay))
-
-    # MODEL AND COMPARISON PER GROUP
-    # A first pass stops each window set at its first mismatch. Only when
-    # none fits are they all compared in full to report the closest one.
-    fitting = []
-    for group in groups.values():
-        falls = [group["falls"][k] for k in sorted(group["falls"])]
-        observer = Observer(group, falls, running, lift, committed)
-        mismatches, group["counts"] = compare(observer, reads, requests, True)
-        if not mismatches:
-            group["estimates"] = observer.finish()
-            fitting.append(group)
-    best = None
-    if not fitting:
-        for group in groups.values():
-            falls = [group["falls"][k] for k in sorted(group["falls"])]
-            observer = Observer(group, falls, running, lift, committed)
-            mismatches, group["counts"] = compare(observer, reads, requests, False)
-            group["estimates"] = observer.finish()
-            if best is None or len(mismatches) < len(best[0]):
-                best = (mismatches, group)
-    else:
-        best = ([], fitting[0])
-
-    if not groups:
-        report.fail(f"seg {segment}: no estimator timing could be modelled")
-        return
-    mismatches, group = best
-    counts = group["counts"]
-    if not fitting:
-        report.fail(f"seg {segment}: estimator differs from the model for every timing tried "
-                    f"({len(groups)} window sets); closest has {len(mismatches)} mismatches")
+    # WINDOWS AND COMPARISON
+    periods = lock_periods(transactions.events)
+    windows, ignored = estimate_windows(close_pulses(transactions), periods, beat_cycles)
+    falls = [end for _, end in periods if end is not None]
+    observer = Observer(windows, falls, running, lift, committed)
+    mismatches, counts = compare(observer, reads, requests)
+    estimates = observer.finish()
+    if mismatches:
+        report.fail(f"seg {segment}: estimator differs from the model in {len(mismatches)} "
+                    "observations")
         for message in mismatches[:10]:
             report.fail(f"seg {segment}: {message}")
-    else:
-        choices = sorted({(c[0], c[1]) for g in fitting for c in g["choices"]})
-        report.note(f"seg {segment}: estimator matches {len(fitting)} of {len(groups)} window "
-                    f"sets (lock and close delays {choices[:4]}"
-                    f"{' ...' if len(choices) > 4 else ''})")
-        group = fitting[0]
 
     # ACCURACY AGAINST THE TRUE ES/N0
     settle = run["case"].get("estimate_settle", 32)
-    errors = []
-    scored = 0
-    for candidate in fitting or [group]:
-        spans = [(int(cycles[low]) if low < len(cycles) else 0,
-                  int(cycles[high - 1]) if high > low else 0) for low, high in candidate["key"]]
-        truth = true_snr(run, segment_base, spans)
-        own = [abs(estimator.to_signed16(value) / 256.0 - snr)
-               for k, (value, snr) in enumerate(zip(candidate["estimates"], truth))
-               if k >= settle and value is not None and snr is not None]
-        errors += own
-        scored = max(scored, len(own))
-    estimates = sum(1 for v in group["estimates"] if v is not None)
-    summary["estimates_modelled"] = summary.get("estimates_modelled", 0) + estimates
-    summary["pulses_ignored"] = summary.get("pulses_ignored", 0) + group["ignored"]
+    spans = [(int(beat_cycles[low]) if low < len(beat_cycles) else 0,
+              int(beat_cycles[high - 1]) if high > low else 0) for low, high, _ in windows]
+    truth = true_snr(run, segment_base, spans)
+    errors = [abs(estimator.to_signed16(value) / 256.0 - snr)
+              for k, (value, snr) in enumerate(zip(estimates, truth))
+              if k >= settle and value is not None and snr is not None]
+    summary["estimates_modelled"] = summary.get("estimates_modelled", 0) + sum(
+        1 for v in estimates if v is not None)
+    summary["pulses_ignored"] = summary.get("pulses_ignored", 0) + ignored
     summary["estimate_reads"] = summary.get("estimate_reads", 0) + counts["estimate_reads"]
     summary["request_reads"] = summary.get("request_reads", 0) + counts["request_reads"]
     summary["requests_compared"] = summary.get("requests_compared", 0) + counts["requests"]
     summary["requests_seen"] = sorted(set(summary.get("requests_seen", [])) |
                                       {r for _, r in requests})
     if errors:
-        worst = max(errors)
-        summary["estimate_error_db"] = round(max(summary.get("estimate_error_db", 0.0), worst), 3)
-        summary["estimates_scored"] = summary.get("estimates_scored", 0) + scored
+        summary["estimate_error_db"] = round(max(summary.get("estimate_error_db", 0.0),
+                                                 max(errors)), 3)
+        summary["estimates_scored"] = summary.get("estimates_scored", 0) + len(errors)

@@ -5,11 +5,6 @@ RATE_RESET = 8
 REQUEST_UNLOCKED = 8
 # The encoder decides a frame and samples its target this long before the first beat.
 DECISION_LEAD = 4
-# A STATUS read accepted in cycle t shows the peer's request of a cycle from
-# t - 1 to t + 1: STATUS lags its input by one cycle, and the read may take
-# STATUS in its handshake cycle or the next.
-STATUS_EARLY = 1
-STATUS_LATE = 1
 # A new peer request is in force at most this long after the beat that
 # completes it. STATUS reads may bound it more tightly.
 REQUEST_SETTLE = 16
@@ -93,9 +88,10 @@ def status_requests(csr_rows, reads):
 class RequestBounds:
     """When each accepted request came into force, bounded by the model and by STATUS reads.
 
-    A change cannot be in force before the model accepts it. A STATUS read that
-    already shows it bounds it from above, and one that still shows the
-    previous value from below.
+    A change cannot be in force before the model accepts it. A STATUS read
+    accepted in cycle t shows cycle t, so one that already shows the change
+    puts it at t or earlier, and one that still shows the previous value puts
+    it after t.
     """
 
     def __init__(self, accepted, reads):
@@ -107,7 +103,7 @@ class RequestBounds:
         self.problems = []
         index = 0
         for cycle, shown in reads:
-            reachable = sum(1 for c, _ in accepted if c <= cycle + STATUS_LATE)
+            reachable = sum(1 for c, _ in accepted if c <= cycle)
             match = next((i for i in range(reachable, index - 1, -1)
                           if self.values[i] == shown), None)
             if match is None:
@@ -116,11 +112,10 @@ class RequestBounds:
                 continue
             index = match
             if match > 0:
-                bound = cycle + STATUS_LATE
-                if self.latest[match - 1] is None or bound < self.latest[match - 1]:
-                    self.latest[match - 1] = bound
+                if self.latest[match - 1] is None or cycle < self.latest[match - 1]:
+                    self.latest[match - 1] = cycle
             if match < count:
-                self.earliest[match] = max(self.earliest[match], cycle - STATUS_EARLY + 1)
+                self.earliest[match] = max(self.earliest[match], cycle + 1)
 
         # Changes come into force in order.
         self.read_bound = [value is not None for value in self.latest]
@@ -152,12 +147,11 @@ class RequestBounds:
 
 
 def lock_timeline(events):
+    """rx_locked from the cycle in which the model shows each lock change."""
     lock = Timeline(False)
     for event in events:
-        if event["kind"] == "locked":
-            lock.add(event["cycle"], event["cycle"] + 32, True)
-        elif event["kind"] == "lock_lost":
-            lock.add(event["cycle"], event["cycle"] + 32, False)
+        if event["kind"] in ("locked", "lock_lost") and event["shown"] is not None:
+            lock.add(event["shown"], event["shown"], event["kind"] == "locked")
     return lock
 
 
@@ -173,7 +167,7 @@ def possible_targets(targets, cycle):
 
 
 # POLICY
-def check(frames, targets, lock, lock_window, stats=None):
+def check(frames, targets, lock, stats=None):
     """Messages for every broken rule, empty when the policy holds.
 
     Every frame outside a countdown must announce exactly the target that
@@ -237,7 +231,7 @@ def check(frames, targets, lock, lock_window, stats=None):
                     messages.append(f"frame at {start}: no change announced, the target at its "
                                     f"decision ({decision}) was one of {sorted(allowed)}")
 
-        locked = lock.possible(start - lock_window, start)
+        locked = lock.possible(start - DECISION_LEAD, start - DECISION_LEAD)
         if locked == {False} and frame["request"] != REQUEST_UNLOCKED:
             messages.append(f"frame at {start}: REQUEST {frame['request']} while the receiver "
                             "is out of lock")
