@@ -117,30 +117,30 @@ Checks on the traces (``dv/scripts/check_top.py``):
   exactly the target in force 4 cycles before its first beat. A CONFIG write
   acts from the cycle after its effect cycle. A peer request is in force no
   earlier than the LLR that completes it in the model and no later than 16
-  cycles after it, and STATUS reads (taken as showing cycle t - 1 to t + 1
-  of a read accepted in t) bound it more tightly. A decision inside a
-  change's bounds may take either value. REQUEST is 8 while the model's
-  receiver is out of lock, with 256 cycles allowed around lock changes.
+  cycles after it, and STATUS reads bound it more tightly. A decision inside
+  a change's bounds may take either value. REQUEST is 8 in every frame
+  decided while the receiver is out of lock.
 * Registers. A scenario can snapshot the counters and read them all. Each
   value must lie between the count of its events (from the model, the
   ``m_info`` and ``m_code`` traces and the framing rules) that surely came
   before the snapshot and the count that may have, with 400 cycles allowed
   either side for the block's pipeline. Counters read before any snapshot
-  must be zero. Every STATUS field read must match a value that the model
-  or the line held within 64 cycles of the read (REQUEST and OUR_REQUEST
-  only out of lock), and ``irq`` must stay low until the first enabled event
-  and be high from 300 cycles after it.
+  must be zero. A STATUS read is compared with the state of its handshake
+  cycle. LOCKED must be exactly the lock state of the specification's lock
+  timing, and TX_RATE, TX_NEXT and TX_PENDING exactly those of our frame
+  decided last. RX_RATE and PEER_REQUEST must match a value that the model
+  allows in that cycle, and OUR_REQUEST must be 8 out of lock. ``irq`` must
+  stay low until the first enabled event and be high from 300 cycles after
+  it.
 * Estimator. The estimator model runs on the LLR trace for every received
   frame, with the lane classes and tables that the firmware wrote, and
   every ESTIMATE read, every STATUS.OUR_REQUEST read and the REQUEST field
-  of every one of our headers must equal its prediction. Every locked frame
-  closes 14 or 15 cycles after the beat that decides its length, as the
-  receive model records it, and the recommender uses the table committed by
-  the update cycle, 55 cycles after the pulse. The delay from the third good
-  header to ``rx_locked`` is not specified, so the checker fits one value
-  from 1 to 16 cycles per segment and requires it to match throughout.
-  EARLY_STOP is taken as sampled between a frame's length decision and its
-  deadline.
+  of every one of our headers must equal its prediction. The model's
+  windows start and end where the specification puts lock and its loss,
+  every locked frame closes 10 cycles after the test beat of the header that
+  decides its length, and the recommender uses the table committed by the
+  update cycle, 55 cycles after the pulse. EARLY_STOP is taken as sampled
+  between a frame's length decision and its deadline.
 * Rate loop. In follow mode the peer's accepted requests, its target at
   every frame decision and every CURRENT, NEXT and COUNTDOWN it sends are
   compared with the model, and every peer data frame after lock must be
@@ -446,6 +446,27 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
        ``dv/scripts/random_case.py``, the first top-level runs at LIFT = 64
        and 128
      - Every common check and the ``s_info_tready`` check
+     - 
+   * - ``timing_lock``
+     - Peer at 6/7 with ten runs of five all-zero frames, so that the
+       receiver loses lock and locks again ten times, STATUS read every 5
+       cycles with the phase moved by one every 101 cycles
+     - LOCKED exact at every read, reads in the cycle before and in the
+       cycle of at least two lock changes each, ESTIMATE and OUR_REQUEST
+       from windows that start at lock
+     - 
+   * - ``timing_status``
+     - Forced rate changes every 2,600 cycles, STATUS read as in
+       ``timing_lock``
+     - TX_RATE, TX_NEXT and TX_PENDING exact at every read, reads in the
+       cycle before and in the cycle of at least two of their changes each
+     - 
+   * - ``timing_lock_planted``, ``timing_status_planted``
+     - ``timing_lock`` and ``timing_status`` without the bound checkers, on
+       the RTL and on a copy with a planted fault from
+       ``dv/tests/cases/planted_timing.csv`` (``rx_locked`` one cycle late,
+       STATUS read one cycle late)
+     - Pass on the RTL, and fail on the copy in the STATUS check
      - 
    * - ``top_second_*``, ``fw_second_*``
      - The cases named, in the second simulator from an unknown or random

@@ -171,6 +171,12 @@ Transmit path
      - REQUEST is the recommender's output in lock and 8 out of lock
      - every top-level test
      - ``est_check``, ``tx_policy.check``
+   * - Transmit rate
+     - TX_RATE, TX_NEXT and TX_PENDING of the frame decided last, from 3
+       cycles before its first beat
+     - ``timing_status``, ``timing_status_planted``, every test reading
+       STATUS
+     - ``check_status`` at the read's handshake cycle
 
 Receive path
 ------------
@@ -203,6 +209,13 @@ Receive path
        ``sync_slip``, ``sync_zero``
      - ``check_receive``, LOCKS_LOST and HEADERS_MISSED in the counter checks
    * - Header search
+     - locked from cycle b + 7 of the third good header's test beat,
+       unlocked from b + 7 of the test that decides the fifth miss
+     - ``timing_lock``, ``timing_lock_planted``, ``sync_*``, every top-level
+       test
+     - ``check_status`` (LOCKED), ``est_check``, ``tx_policy.check``
+       (REQUEST), unit trace (every ``rx_locked`` edge)
+   * - Header search
      - failed words and missed headers counted only in LOCKED
      - ``fw_counters``, ``release_random_*``
      - ``check_firmware.check_counter_chain``
@@ -226,7 +239,8 @@ Receive path
    * - Rate tracking
      - RX_RATE 8 after reset, follows every buffered frame
      - ``top_reset``, every test reading STATUS
-     - ``check_status`` within 64 cycles
+     - ``check_status``, from F(8) before to 200 cycles after the deciding
+       beat
    * - Frame buffers
      - last beat at R = stamp + L(e), 24Z/64 consecutive beats, ``tuser``
        constant, fill frames leave no beat
@@ -310,10 +324,14 @@ Estimator and recommender
        lock, tables from TABLE_COMMIT
      - ``estimator_recommender``, ``est_threshold_change``, ``fw_table``
      - ``est_check``, ``check_firmware.check_recommender``
+   * - Estimator
+     - only beats of cycles in lock counted, first window from cycle b + 7
+     - ``timing_lock``, every top-level test
+     - ``est_check``
    * - Estimator timing
      - ``estimate`` 55 cycles after ``close_valid``, within 96 cycles
      - every top-level test
-     - ``est_check`` (one fitted delay per segment)
+     - ``est_check`` (within 96 cycles)
 
 Registers, events and counters
 ------------------------------
@@ -358,9 +376,12 @@ Registers, events and counters
      - ``csr_unit``, ``top_reset``
      - unit trace, first-cycle access
    * - Registers
-     - STATUS and ESTIMATE one cycle behind their inputs
-     - ``csr_unit``
-     - unit reference model; at the ports only within 64 cycles
+     - a read accepted in cycle t shows STATUS and ESTIMATE as they are in
+       cycle t
+     - ``timing_status``, ``timing_lock``, both ``_planted`` tests,
+       ``csr_unit``, every test reading STATUS or ESTIMATE
+     - ``check_status``, ``est_check``, ``tx_policy.RequestBounds``, unit
+       reference model
    * - Registers
      - shadows read back, TABLE_COMMIT copies all nine in one cycle
      - ``fw_table``, ``csr_unit``
@@ -431,10 +452,10 @@ Design note
      - every test, ``formal_proofs``
      - bound ``nyk_buf_checker``, ``buf_ownership`` proof
    * - ``nyk_sync`` to ``nyk_buf``
-     - ``close_valid`` 15 cycles after the deciding beat, losing copy
-       aborted before the next start
+     - ``close_valid`` 10 cycles after the deciding header's test beat,
+       losing copy aborted before the next start
      - every top-level test, ``sync_late_copy``
-     - ``est_check`` (14 or 15 cycles), bound ``nyk_sync_checker``
+     - ``est_check``, bound ``nyk_sync_checker``
    * - ``nyk_buf`` and ``nyk_dec``
      - every write landed by ``decode_done``, first write-back 7 cycles
        after the last pair
