@@ -118,8 +118,8 @@ zero, so the first window after lock starts with the first beat after
 
 On an honoured pulse the 32 bins and the beat count are copied to a
 snapshot and the live bins start from zero. Sync closes every frame a fixed
-15 cycles after the beat that decides its length, so legal traffic brings
-close pulses at least 328 cycles apart at any Z. The filter guards the
+10 cycles after the test beat of the header that decides its length, so
+legal traffic brings close pulses at least 328 cycles apart at any Z. The filter guards the
 frame sequence below, which needs 69 cycles, against a pulse that breaks
 that rule, and the unit bench drives it directly.
 
