@@ -44,19 +44,6 @@ def beat_metrics(x, y, level):
     return metric.sum(axis=1)
 
 
-def window_sums(metrics, window):
-    """S_b(c) for every beat, metrics (beats, 16) with zeros outside the history."""
-    padded = np.zeros((len(metrics) + 2 * WINDOW_MAX + 1, TEST_PHASES), dtype=np.int64)
-    padded[WINDOW_MAX + 1:WINDOW_MAX + 1 + len(metrics)] = metrics
-    total = np.cumsum(padded, axis=0)
-    centre = np.arange(len(metrics)) + WINDOW_MAX + 1
-    return total[centre + window] - total[centre - window - 1]
-
-
-def estimates(sums):
-    return np.argmin(sums, axis=1)
-
-
 # UNWRAP
 def unwrap(estimates_in, previous, quadrants):
     """P of consecutive valid beats; previous is the last estimate or None after reset."""

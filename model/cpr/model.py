@@ -6,10 +6,8 @@ from .registers import Writes, step_array, sweep_counters, sweep_irq
 from .tables import quarter_turn
 from .tracker import Tracker
 
-LATENCY = 64
 STAGE_FIX = 63
 STAGE_ROTATED = 32
-USER_ACQUIRED = 1
 USER_HEADER = 2
 USER_HEADER_SLOT = 4
 USER_SLIP = (8, 16)

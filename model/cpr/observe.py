@@ -1,3 +1,4 @@
+from .registers import COUNTER_NAMES
 from .tracker import STATE_NAMES
 
 POLARIZATIONS = ("X", "Y")
@@ -68,8 +69,7 @@ def summary(result):
     rises = [c for c in range(1, len(acquired)) if acquired[c] and not acquired[c - 1]]
     figures["first_acquired_output"] = rises[0] if rises else None
     figures["counters_live"] = dict(zip(
-        ("CANDIDATES", "ACQUISITIONS", "HEADERS_FOUND", "HEADERS_MISSED",
-         "CONTROL_WORDS_FAILED", "SLIPS_X", "SLIPS_Y", "LOCKS_LOST"),
+        COUNTER_NAMES,
         [int(v) for v in (result.counter_history[-1][1] if result.counter_history else [0] * 8)]))
     return {
         "decisions": decisions,
