@@ -81,8 +81,10 @@ def count_errors(decided, sent, payload, first):
 
 
 def float_errors(received, sent, payload):
+    """Bit errors and bits counted, and the errors left when every symbol takes the quadrant
+    of the sent one (the slip bursts removed)."""
     _, outputs = floating.run(received)
-    errors = bits = 0
+    errors = bits = unslipped = 0
     for stream, out in enumerate(outputs):
         acquired = np.flatnonzero(out.acquired)
         first = int(acquired[0]) if len(acquired) else None
@@ -90,7 +92,11 @@ def float_errors(received, sent, payload):
         e, n = count_errors(decided, sent[stream], payload[stream], first)
         errors += e
         bits += n
-    return errors, bits
+        truth = channel.map_symbols(sent[stream].reshape(-1))
+        quadrant = np.round(np.angle(out.output * np.conj(truth)) / (np.pi / 2)).astype(int)
+        aligned = channel.symbol_bits(out.output * 1j ** (-quadrant)).reshape(-1, 16)
+        unslipped += count_errors(aligned, sent[stream], payload[stream], first)[0]
+    return errors, bits, unslipped
 
 
 def fixed_errors_one(job):
@@ -121,23 +127,26 @@ def penalties(args, pool):
           f"at LEVEL {args.level}, {args.streams} streams of {args.beats} beats a point")
     worst_float = worst_fixed = -math.inf
     for k, offset in enumerate(OFFSETS):
-        float_bers, fixed_bers = [], []
+        float_bers, fixed_bers, unslipped_bers = [], [], []
         for j, point in enumerate(POINTS_DB):
             received, sent, payload = streams(args.seed + 100 * k + j, args.streams, args.beats,
                                               point, offset)
-            e, n = float_errors(received, sent, payload)
+            e, n, u = float_errors(received, sent, payload)
             float_bers.append(e / max(n, 1))
+            unslipped_bers.append(u / max(n, 1))
             e, n = fixed_errors(received, sent, payload, pool, args.level)
             fixed_bers.append(e / max(n, 1))
             print(f"  offset {offset / 1e6:+.0f} MHz, Es/N0 {point:.1f} dB: "
-                  f"BER floating {float_bers[-1]:.4f}, bit-exact {fixed_bers[-1]:.4f}, "
+                  f"BER floating {float_bers[-1]:.4f} ({unslipped_bers[-1]:.4f} without slip "
+                  f"bursts), bit-exact {fixed_bers[-1]:.4f}, "
                   f"known phase {known_phase_ber(point):.4f} ({n} bits)", flush=True)
         need_float = crossing(POINTS_DB, float_bers)
         need_fixed = crossing(POINTS_DB, fixed_bers)
         pen_float = math.inf if need_float is None else need_float - known
         pen_fixed = math.inf if None in (need_float, need_fixed) else need_fixed - need_float
         print(f"  offset {offset / 1e6:+.0f} MHz: Es/N0 for BER {TARGET_BER:g} floating "
-              f"{fmt(need_float)} dB, bit-exact {fmt(need_fixed)} dB")
+              f"{fmt(need_float)} dB ({fmt(crossing(POINTS_DB, unslipped_bers))} dB without "
+              f"slip bursts), bit-exact {fmt(need_fixed)} dB")
         worst_float = max(worst_float, pen_float)
         worst_fixed = max(worst_fixed, pen_fixed)
     verdict("(a) phase-noise penalty, floating-point against known phase", worst_float,
