@@ -47,3 +47,21 @@ def test_known_phase_ber_matches_simulation():
         assert abs(measured - expected) < 0.03 * expected, (esn0_db, measured, expected)
     assert abs(cpr_accuracy.known_phase_ber(cpr_accuracy.known_phase_required()) - 2e-2) < 1e-6
     assert math.isclose(cpr_accuracy.crossing([12, 13], [0.04, 0.01]), 12.5)
+
+
+def test_correction_judge_tells_right_from_wrong():
+    rng = np.random.default_rng(63)
+    bits, _ = channel.line_bits(4000, [5], rng)
+    symbols = channel.map_symbols(bits)
+    x, y = channel.polarizations(symbols)
+    y = y.copy()
+    y[2 * 2300:] *= 1j
+    _, (stream,) = floating.run(channel.apply_channel(channel.slots(x, y), rng, start_phase=2.0))
+    decisions = stream.decisions
+    right, wrong, mixed, _ = cpr_accuracy.judge_corrections(stream.tracker, decisions, bits)
+    assert right == sum(1 for d in decisions for f in d.fix if f) >= 2
+    assert wrong == 0 and mixed == 0
+    slip = [d for d in decisions if d.slips][0]
+    slip.fix = [slip.fix[0], (slip.fix[1] + 2) & 3]
+    right, wrong, _, kinds = cpr_accuracy.judge_corrections(stream.tracker, decisions, bits)
+    assert wrong == 1 and kinds == {slip.kind: 1}
