@@ -190,3 +190,39 @@ def test_header_patterns_match_the_sent_header():
                 turned = [tables.code_turn(int(c), r) for c in codes[p::2]]
                 distances = [tables.pattern_distance(turned, row) for row in tables.PATTERNS[p]]
                 assert int(np.argmin(distances)) == int(fill) * 4 + r and min(distances) == 0
+
+
+def test_long_gap_inside_a_header_leaves_its_first_beats():
+    rng = np.random.default_rng(14)
+    bits, starts = channel.line_bits(4000, [5], rng)
+    x, y = channel.polarizations(channel.map_symbols(bits))
+    x = x.copy()
+    x[2 * 2000:] *= 1j
+    i, q = channel.quantize(channel.apply_channel(channel.slots(x, y), rng, start_phase=0.3))
+    beats = model.join_beats(i, q)
+    header = min(s[0] for s in starts if s[0] > 2000)
+    rst, valid, data = channel.place(beats)
+    # push the header's beats after its first two 30 cycles later
+    cycles = np.flatnonzero(valid)
+    cycles[header + 2:] += 30
+    length = cycles[-1] + 100
+    valid = np.zeros(length, np.int64)
+    valid[cycles] = 1
+    moved = np.zeros(length, np.uint64)
+    moved[cycles] = beats
+    rst = np.zeros(length, np.int64)
+    rst[:4] = 1
+    result = model.run(rst, valid, moved, [])
+    slip = [d for d in decisions(result) if d.slips][0]
+    assert slip.beat_cycle == cycles[header] and slip.cycle == cycles[header + 7] + 40
+    assert slip.beat_cycle + 63 < slip.cycle
+    out, _ = channel.output_bits(result, rst, valid)
+    sent = bits.reshape(-1, 16)
+    late = [n for n in range(header, header + 8) if cycles[n] >= slip.cycle - 63]
+    early = [n for n in range(header, header + 8) if cycles[n] < slip.cycle - 63]
+    assert early == [header, header + 1] and late
+    x_bits = np.r_[0:4, 8:12]
+    assert np.array_equal(out[late][:, x_bits], sent[late][:, x_bits])
+    assert np.any(out[early][:, x_bits] != sent[early][:, x_bits])
+    assert result.out_user[cycles[header] + 64] & 0x1A == 0
+    assert np.all(out[header + 8:header + 400] == sent[header + 8:header + 400])
