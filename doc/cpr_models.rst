@@ -169,14 +169,16 @@ The tests are in ``model/tests/test_cpr_*.py`` and are registered as
        Y corrected from the next header, slips kept with CORRECT 0, no
        acquisition of a frame-less stream, loss of lock at the fifth miss,
        rate changes, the search after a failed word, a missed header, HUNT
-       0, the threshold read in d - 2
+       0, the threshold read in d - 2, a gap inside a header that outlasts
+       the lookahead
    * - ``test_cpr_registers.py``
      - Register map and reset values, refused and partial writes, write
        timing, counter snapshot and clear edges, events and ``irq``, STATUS
        from d
    * - ``test_cpr_floating.py``
      - Same decisions as the bit-exact model on a clean stream, loop
-       settling, the known-phase BER formula
+       settling, the known-phase BER formula, the judge of false
+       corrections
    * - ``test_cpr_check.py``
      - The comparison passes on the model's own traces and fails on a
        flipped data bit, a wrong response, a wrong ``irq``, a run without
