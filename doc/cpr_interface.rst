@@ -357,7 +357,8 @@ In LOCKED, at a known position (the previous word accepted):
   The slip is counted and raises the SLIP event whether or not it is
   corrected.
 * Its control word is read under the matched rotations, also when the header
-  is missed, and a word that is not accepted is counted as failed.
+  is missed, and a word that is not accepted at this decision is counted as
+  failed. A later acceptance after a search does not take the count back.
 
 At a searched position the header is found when the polarizations agree,
 and a slip there is corrected only when its control word is also valid. A
@@ -551,8 +552,8 @@ them from cycle d.
    * - 0x10C
      - HEADERS_MISSED (in LOCKED)
    * - 0x110
-     - CONTROL_WORDS_FAILED (headers in LOCKED whose word was not accepted,
-       missed headers included)
+     - CONTROL_WORDS_FAILED (headers in LOCKED whose word was not accepted
+       at their own decision, missed headers included)
    * - 0x114
      - SLIPS_X
    * - 0x118
