@@ -66,6 +66,7 @@ module nyk_cpr_frame_track (
   localparam [1:0] READ_BOTH = 2'd0;
   localparam [1:0] READ_X = 2'd1;
   localparam [1:0] READ_Y = 2'd2;
+  localparam [1:0] READ_NONE = 2'd3;
   localparam [2:0] READ_SLOT2 = READINGS;  // first reading of the header in slot 2
 
   // F(e) in valid beats
@@ -183,7 +184,19 @@ module nyk_cpr_frame_track (
     end
   end
 
-  wire [1:0] reading = (matched_x && matched_y) ? READ_BOTH : matched_x ? READ_X : READ_Y;
+  // A polarization that did not match is read at rotation 0
+  wire [1:0] matched_pair = {matched_x, matched_y};
+  reg  [1:0] reading;
+
+  always @(*) begin
+    case (matched_pair)
+      2'b11:   reading = READ_BOTH;
+      2'b10:   reading = READ_X;
+      2'b01:   reading = READ_Y;
+      default: reading = READ_NONE;
+    endcase
+  end
+
   wire word_ok = read_valid[reading];
   wire [FIELDS_W-1:0] word = read_fields[FIELDS_W*reading+:FIELDS_W];
 
@@ -197,6 +210,7 @@ module nyk_cpr_frame_track (
   reg found;
   reg missed;
   reg searched;
+  reg read;  // header with a control word
   reg accepted;
   reg corrected_x;
   reg corrected_y;
@@ -229,6 +243,7 @@ module nyk_cpr_frame_track (
     found = 1'b0;
     missed = 1'b0;
     searched = 1'b0;
+    read = 1'b0;
     accepted = 1'b0;
     corrected_x = 1'b0;
     corrected_y = 1'b0;
@@ -273,6 +288,7 @@ module nyk_cpr_frame_track (
             acquired_next = 1'b1;
             acquired_set_next = 1'b1;
             found = 1'b1;
+            read = 1'b1;
           end else begin
             state_next = STATE_HUNT;
           end
@@ -283,11 +299,13 @@ module nyk_cpr_frame_track (
           decision = 1'b1;
           found = matched_x || matched_y;
           missed = !found;
+          read = 1'b1;
         end else if (search_hit) begin
           if (slot_agree) begin
             decision = 1'b1;
             found = 1'b1;
             searched = 1'b1;
+            read = 1'b1;
             current_next = settled_current;
             next_next = settled_next;
             countdown_next = settled_countdown;
@@ -295,7 +313,9 @@ module nyk_cpr_frame_track (
             if (search_rate == expected) miss_age_next = slot_age;
             if (search_last) begin
               decision = 1'b1;
-              missed   = 1'b1;
+              missed = 1'b1;
+              word_failed_next = 1'b1;
+              pending_valid_next = 1'b0;
               if (expected != RATE_MAX) age = miss_age_older;
               current_next   = advanced_current;
               countdown_next = advanced_countdown;
@@ -309,10 +329,14 @@ module nyk_cpr_frame_track (
       mark_header_next = 1'b1;
       misses_next = {MISS_W{1'b0}};
       position_next = BEAT_ONE;
-      corrected_x = slip_x && correct_enable && (!searched || word_ok);
-      corrected_y = slip_y && correct_enable && (!searched || word_ok);
+      corrected_x = slip_x && correct_enable && (!searched || read_valid[READ_BOTH]);
+      corrected_y = slip_y && correct_enable && (!searched || read_valid[READ_BOTH]);
       if (corrected_x) fix_x_next = {QUAD_W{1'b0}} - turns_x;
       if (corrected_y) fix_y_next = {QUAD_W{1'b0}} - turns_y;
+    end
+
+    // CONTROL WORD OF THE HEADER
+    if (read) begin
       accepted = searched ? read_searched[reading] : read_known[reading];
       if (accepted) begin
         search_next = 1'b0;
@@ -334,9 +358,7 @@ module nyk_cpr_frame_track (
         acquired_clear_next = 1'b1;
         lock_lost_next = 1'b1;
       end else begin
-        misses_next = misses_more;
-        search_next = 1'b1;
-        pending_valid_next = 1'b0;
+        misses_next   = misses_more;
         position_next = search_reg ? miss_back : BEAT_ONE;
       end
     end

@@ -26,6 +26,7 @@ module nyk_cpr_frame_word (
   // READINGS (0 reads both polarizations under their matched rotations)
   localparam READ_X = 1;
   localparam READ_Y = 2;
+  localparam READ_NONE = 3;
 
   integer offset;
   integer symbol;
@@ -136,8 +137,10 @@ module nyk_cpr_frame_word (
   always @(*) begin
     for (offset = 0; offset < 2; offset = offset + 1) begin
       for (reading = 0; reading < READINGS; reading = reading + 1) begin
-        turns_x = (reading == READ_Y) ? {QUAD_W{1'b0}} : word_turns[QUAD_W*(2*offset)+:QUAD_W];
-        turns_y = (reading == READ_X) ? {QUAD_W{1'b0}} : word_turns[QUAD_W*(2*offset+1)+:QUAD_W];
+        turns_x = ((reading == READ_Y) || (reading == READ_NONE)) ?
+            {QUAD_W{1'b0}} : word_turns[QUAD_W*(2*offset)+:QUAD_W];
+        turns_y = ((reading == READ_X) || (reading == READ_NONE)) ?
+            {QUAD_W{1'b0}} : word_turns[QUAD_W*(2*offset+1)+:QUAD_W];
         for (copy = 0; copy < COPIES; copy = copy + 1) begin
           for (symbol = 0; symbol < COPY_SYMBOLS; symbol = symbol + 1) begin
             words[WORD_W*(COPIES*(READINGS*offset+reading)+copy)+4*symbol+:4] = turned_bits(

@@ -226,7 +226,7 @@
 `define NYK_CPR_HISTORY_BEATS 9       // valid beats spanned by a header in slot 2
 `define NYK_CPR_SOFT_VALUE_W 8        // soft value of one bit of a rotated symbol
 `define NYK_CPR_WORD_SOFT_W 512       // soft values of both control-word copies
-`define NYK_CPR_WORD_READINGS 3       // rotations read: both matched, X only, Y only
+`define NYK_CPR_WORD_READINGS 4       // rotations read: both matched, X only, Y only, neither
 `define NYK_CPR_WORD_FIELDS_W 10      // CURRENT, NEXT and COUNTDOWN
 `define NYK_CPR_AGE_MAX 63
 
