@@ -109,8 +109,8 @@ class Tracker:
         pair = 2 * start + slot // 2 + m // 2
         return self.beats[pair // 2], 2 * (pair % 2) + m % 2
 
-    def evaluate(self, start, slot, threshold):
-        result = {"start": start, "slot": slot, "match": [None, None]}
+    def evaluate(self, start, slot, threshold, read_always=False):
+        result = {"start": start, "slot": slot, "match": [None, None], "near": [0, 0]}
         for polarization in range(2):
             bits = 0
             for k in range(8):
@@ -121,6 +121,8 @@ class Tracker:
                 distance = bin(bits ^ pattern).count("1")
                 if distance <= threshold:
                     found.append((key[0], key[1], distance))
+                if distance <= 6:
+                    result["near"][polarization] = key[0]
             if len(found) > 1:
                 raise SystemExit(f"FAIL: two patterns match at beat {start}, slot {slot}")
             if found:
@@ -130,7 +132,9 @@ class Tracker:
         result["agree"] = (match_x is not None and match_y is not None
                            and match_x[1] == match_y[1])
         result["turns"] = [m[0] if m is not None else 0 for m in result["match"]]
-        result["word"] = self.read_word(start, slot, result["turns"]) if result["found"] else None
+        # A polarization that did not match is read at rotation 0
+        read = result["found"] or read_always
+        result["word"] = self.read_word(start, slot, result["turns"]) if read else None
         return result
 
     def read_word(self, start, slot, turns):
@@ -217,7 +221,7 @@ class Tracker:
         if tested is None:
             return out
         position, search_rate = tested
-        result = self.evaluate(position, slot, threshold)
+        result = self.evaluate(position, slot, threshold, search_rate is None)
 
         if self.state == PROVISIONAL:
             out.update(decision_valid=1, header_slot=slot // 2, header_age=age_of(position))
@@ -239,7 +243,9 @@ class Tracker:
                 self.found(out, result, False, correct, slip_threshold)
             else:
                 self.coverage["missed_known"] += 1
-                self.missed(out, position)
+                if result["near"] != [0, 0]:
+                    self.coverage["missed_near_turns"] += 1
+                self.missed(out, position, result)
             return out
 
         if result["agree"]:
@@ -258,7 +264,7 @@ class Tracker:
             out.update(decision_valid=1, header_slot=slot // 2, header_age=age_of(missed_at))
             self.coverage["missed_search"] += 1
             self.advance()
-            self.missed(out, missed_at)
+            self.missed(out, missed_at, None)
         return out
 
     def found(self, out, result, searched, correct, slip_threshold):
@@ -277,31 +283,54 @@ class Tracker:
             else:
                 self.coverage["slip_uncorrected_disabled" if not correct
                               else "slip_uncorrected_word"] += 1
+                if correct and self.other_reading_valid(result):
+                    self.coverage["slip_uncorrected_other_reading"] += 1
         if out["event_slip_x"] and out["event_slip_y"]:
             self.coverage["slip_both"] += 1
+        if self.take_word(out, word):
+            self.coverage["word_accepted"] += 1
+        else:
+            self.coverage["word_failed"] += 1
+        self.header = (result["start"], result["slot"])
+
+    def other_reading_valid(self, result):
+        """The word of a searched header is valid with a polarization at rotation 0."""
+        turns = result["turns"]
+        readings = ([turns[0], 0], [0, turns[1]], [0, 0])
+        return any(self.read_word(result["start"], result["slot"], reading) is not None
+                   for reading in readings if reading != turns)
+
+    def take_word(self, out, word):
+        """Accept a header's word, or count it as failed and search the next frame."""
         if word is not None and self.fields(word)[0] == self.expected():
             self.rate = self.fields(word)
             self.searching = False
             if self.rate[2] > 0:
                 self.coverage["countdown"] += 1
-        else:
-            out["event_word_failed"] = 1
-            self.coverage["word_failed"] += 1
-            self.searching = True
-            self.pending = word
-        self.header = (result["start"], result["slot"])
+            return True
+        out["event_word_failed"] = 1
+        self.searching = True
+        self.pending = word
+        return False
 
-    def missed(self, out, position):
+    def missed(self, out, position, result):
+        """A missed header, with the word read at a known position (result) or none after a search."""
         out["event_missed"] = 1
         self.misses += 1
+        if result is not None and self.take_word(out, result["word"]):
+            self.coverage["missed_word_accepted"] += 1
+        elif result is not None:
+            self.coverage["missed_word_failed"] += 1
+            if result["word"] is not None:
+                self.coverage["missed_word_pending"] += 1
+        else:
+            self.take_word(out, None)
         if self.misses == MISS_LIMIT:
             self.coverage["lock_lost"] += 1
             out.update(event_lock_lost=1, acquired_clear=1)
             self.state = HUNT
             self.misses = 0
             return
-        self.searching = True
-        self.pending = None
         self.header = (position, self.header[1])
 
 

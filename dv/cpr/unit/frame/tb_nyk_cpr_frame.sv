@@ -163,12 +163,19 @@ module tb_nyk_cpr_frame;
     tx_countdown = 3;
   endfunction
 
+  // Quarter turn of a symbol's bits (sI, aI, sQ, aQ) -> (not sQ, aQ, sI, aI)
+  function automatic logic [3:0] turn_nibble(logic [3:0] nibble, int turns);
+    for (int t = 0; t < turns; t++) nibble = {nibble[1], nibble[0], nibble[3], ~nibble[2]};
+    return nibble;
+  endfunction
+
   // kind: 0 data, 1 fill, 2 no header. word_damage: bit 0 the first copy,
   // bit 1 the second, 3 the same bits in both so that every reading fails.
+  // header_turns_x and header_turns_y turn the alignment symbols alone.
   function automatic void push_frame(
       int kind = 0, int frame_rate = -1, logic [31:0] word = '0, bit use_word = 0, int errors_x = 0,
       int errors_y = 0, int word_damage = 0, int slip_x = 0, int slip_y = 0, int header_gap = 0,
-      int gap_symbol = 8, int word_boundaries = 0);
+      int gap_symbol = 8, int word_boundaries = 0, int header_turns_x = 0, int header_turns_y = 0);
     logic [127:0] header;
     int frame_symbols;
     int slip_at;
@@ -183,6 +190,10 @@ module tb_nyk_cpr_frame;
       header[63:0]   = (kind == 1) ? ~AlignWord : AlignWord;
       header[95:64]  = word;
       header[127:96] = word;
+      for (int m = 0; m < 16; m++) begin
+        header[4*m+:4] =
+            turn_nibble(header[4*m+:4], (m % 2 == 0) ? header_turns_x : header_turns_y);
+      end
       flip_alignment(header, 0, errors_x);
       flip_alignment(header, 1, errors_y);
       if (word_damage != 0) begin
@@ -522,6 +533,38 @@ module tb_nyk_cpr_frame;
     send();
   endtask
 
+  task automatic case_missed_word();
+    level = 6'd32;
+    threshold = 3'd2;
+    lock_link(0, 2);
+    push_frame();
+    // missed headers at a known position whose words are accepted, with the
+    // nearest patterns away from rotation 0
+    push_frame(.errors_x(4), .errors_y(4), .header_turns_x(1), .header_turns_y(3));
+    push_frame();
+    push_frame(.errors_x(5), .errors_y(3), .header_turns_y(2));
+    push_frame();
+    // missed headers whose words fail
+    push_frame(.errors_x(4), .errors_y(4), .word_damage(3));
+    push_frame();
+    push_frame(.errors_x(3), .errors_y(5), .header_turns_x(2), .word_damage(3));
+    push_frame();
+    // a missed header with a valid word at an unexpected rate, taken at the length found
+    tx_rate = 5;
+    tx_next = 5;
+    push_frame(.errors_x(4), .errors_y(4));
+    push_frame();
+    push_frame();
+    // slips at searched positions whose words are valid only with a polarization at rotation 0
+    push_frame(.word_damage(3));
+    push_frame(.header_turns_y(1));
+    push_frame(.header_turns_x(3), .header_turns_y(2), .errors_x(1));
+    push_frame();
+    push_frame();
+    push_tail();
+    send();
+  endtask
+
   task automatic case_loss();
     level = 6'd32;
     for (int round = 0; round < 2; round++) begin
@@ -658,6 +701,7 @@ module tb_nyk_cpr_frame;
       "slip": case_slip();
       "slip_word_failed": case_slip_word_failed();
       "search": case_search();
+      "missed_word": case_missed_word();
       "loss": case_loss();
       "hunt_correct": case_hunt_correct();
       "header_gaps": case_header_gaps();
