@@ -66,14 +66,84 @@ interfaces is `doc/architecture.rst`, and the estimator is specified in
 `doc/layout.rst`, netlist runs in `doc/gatelevel.rst`, proofs in `doc/formal.rst`, the review table in
 `doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
 
+## Carrier-phase recovery
+
+The repository also holds `nyk_cpr`, the carrier-phase recovery of one
+subcarrier. It sits between the equalizer and the demapper, takes four
+DP-16QAM symbols a cycle (two per polarization), removes the residual carrier
+frequency and the laser phase noise by blind phase search, and finds the
+codec's frame headers in the symbol stream to resolve the four-fold phase
+ambiguity at start-up and to correct cycle slips from the first symbol of
+the next header. It has its own top, file list (`rtl/nyk_cpr.f`),
+specification (`doc/cpr_interface.rst`), register header
+(`sw/nyk_cpr_regs.h`) and tests, and shares the include file, the CRC-16 and
+counter modules and the testbench's peer transmitter with the codec.
+
+```
+ s_sym (4 x 8b I/Q) --> nyk_cpr_nco --+--> nyk_cpr_bps (X) --+--> nyk_cpr_phase --+
+          frequency word ^            +--> nyk_cpr_bps (Y) --+   unwrap, loop      | P, K
+                         +---------------------------------------+                  |
+                                      +--> delay --> nyk_cpr_rotate <---------------+
+                                                       |  rotated symbols      ^ fix, marks
+                                                       +--> nyk_cpr_frame -----+
+                                                       +--> lookahead, quadrant fix --> m_sym (+ sideband)
+ s_axil (AXI4-Lite) --> nyk_cpr_csr  (controls, status, counters, irq)
+```
+
+Features:
+
+- A fixed latency of 64 cycles for every symbol, setting and mode, with no
+  stall and no backpressure. Invalid beats pass through marked invalid and
+  touch no state.
+- A 22-bit oscillator (286 Hz steps at 1.2 GBd) with a quarter-wave table,
+  and a first-order frequency loop on the unwrapped phase of both
+  polarizations, with a register gain and a writable frequency word.
+- Blind phase search per polarization over 16 test phases, with constant
+  rotations as add-shift trees, clipped squared distances, a window of up to
+  17 cycles built as a masked adder tree over a fixed delay line (exact
+  across a write of the window and after reset) and a pipelined argmin.
+- Rotation by the unwrapped phase with symmetric saturation to -127..127,
+  then a 31-cycle lookahead whose per-polarization quadrant fix starts a
+  correction at the first symbol of the header in which it was found.
+- A frame tracker that hunts the alignment word at both slot offsets in all
+  eight patterns per polarization, reads the control word softly from both
+  copies, acquires on a header and confirms on the next, decides slips from
+  the alignment word alone with its own threshold, predicts lengths from the
+  rate countdown and confirms them among the nine lengths, and loses lock
+  after five misses.
+- AXI4-Lite registers with the codec's conventions, saturating counters with
+  snapshot, sticky events and an interrupt, and an output sideband (acquired,
+  header start and slot, slips).
+
+The unit split and the stage timing are in `doc/cpr_architecture.rst`, the
+models in `doc/cpr_models.rst`, the accuracy runs in `doc/cpr_accuracy.rst`
+and the tests in `doc/cpr_test_plan.rst`. The block's review cases are in
+`doc/design_review.rst` (CPR-01 to CPR-05).
+
+Measured results of the carrier-phase recovery, each from the make target
+named:
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Throughput | 4 symbols a cycle at 600 MHz, every cycle | every cycle, no stall, in every top-level case | `make test` (`cpr_*`) |
+| Latency | fixed, identical for every symbol and setting, at most 64 cycles | 64 cycles, every output cycle (valid, symbols, sideband, `irq`) and every register read bit-exact with the model in every top-level case | `make test` (`cpr_*`, through `dv/scripts/cpr_check.py`) |
+| Phase-noise penalty, 200 kHz, offsets 0 and +-5 MHz, BER 2e-2 | at most 1.0 dB over known-phase detection (12.71 dB) | 0.94 dB (0 MHz), 0.97 dB (-5 MHz), 1.03 dB (+5 MHz); 0.28 dB without the bursts of the block's own slips | `make accuracy` |
+| Fixed-point penalty over the floating-point model, same B, W and loop | at most 0.2 dB | -0.04 to 0.07 dB (level A = 24) | `make accuracy` |
+| Frequency capture | +-5 MHz from reset and a 1 MHz step settled within 20,000 cycles, no uncorrected slip | frequency word within 97 kHz of the offset after 20,000 cycles, every frame right after acquisition | `make test` (`cpr_freq_plus5`, `cpr_freq_minus5_step`) |
+| Slips | a quarter, half or three-quarter turn in either polarization or both corrected from the first header after it with a valid control word; only that frame lost through the codec | every scripted and spontaneous slip corrected at the next header; through the demapper and the codec only the frame of each slip lost, every other frame delivered on time | `make test` (`cpr_slip_*`, `cpr_step_*`, `cpr_cr01_slip_ber`, `cpr_system_*`) |
+| False corrections at 10 dB, 200 kHz | none in 10^5 frames | none in 104,400 frames (floating-point model, 49,440 true corrections), none in 2,000 frames of the bit-exact model | `make accuracy` |
+| False acquisition of a frame-less stream at T = 6 | never | 257 candidates, none confirmed | `make accuracy`, `cpr_cr04_frameless` |
+| Acquisition | both polarizations right from the first header with a valid word, acquired flag at the confirming header | every rotation pair, in data and fill frames, right from the first header | `make test` (`cpr_acquire_rotations`) |
+| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | +1 ps (77,736 cells, 21,174 registers, 12,658 um2) | `make synth-cpr` |
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, shared include `nyk_defs.vh`, file lists `nyk_fec_z256.f` and `nyk_fec_z32.f` (one per shipped build) |
-| `dv/` | top-level testbench (`tb/`), unit benches (`unit/`), bound checkers (`checkers/`), trace checks (`scripts/`), test inputs (`tests/cases/`), mutants (`mutants/`), coverage lists (`coverage/`) |
+| `rtl/` | RTL, shared include `nyk_defs.vh`, file lists `nyk_fec_z256.f` and `nyk_fec_z32.f` (one per shipped build of the codec) and `nyk_cpr.f` (the carrier-phase recovery) |
+| `dv/` | top-level testbench (`tb/`), the carrier-phase recovery's testbench, runner and unit benches (`cpr/`), unit benches (`unit/`), bound checkers (`checkers/`), trace checks (`scripts/`), test inputs (`tests/cases/`), mutants (`mutants/`), coverage lists (`coverage/`) |
 | `formal/` | proofs of ownership, order, release time, scoreboard, write lanes, check flag, register and output properties |
-| `model/` | NumPy reference model (`nyk/`), code table and its checks, schedule model, protocol models (`murphi/`) |
+| `model/` | NumPy reference model (`nyk/`), the carrier-phase recovery's models (`cpr/`), code table and its checks, schedule model, protocol models (`murphi/`) |
 | `doc/` | specification, design note, code, estimator, design review, test plan, models, accuracy, timing, layout, proofs |
 | `syn/` | timing constraints, layout settings and report checks, the check of the paths between units, the ASAP7 view of the RAM wrapper and its macro map (`syn/macros.rst`) |
 | `sw/` | register header |
@@ -82,7 +152,9 @@ interfaces is `doc/architecture.rst`, and the estimator is specified in
 Three generated constant tables are committed with their generators:
 `rtl/nyk_code_table.v` from `model/code_table.txt` by
 `model/gen_code_table.py`, `rtl/nyk_est_table.v` by `model/gen_est_table.py`
-and `rtl/nyk_enc_fill_table.v` by `model/gen_fill_table.py`.
+and `rtl/nyk_enc_fill_table.v` by `model/gen_fill_table.py`. The
+carrier-phase recovery's sine table `rtl/nyk_cpr_sine_table.v` is written by
+`model/gen_cpr_sine_table.py`.
 
 ## Running
 
@@ -99,15 +171,16 @@ targets:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both shipped builds |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds of the codec and on the carrier-phase recovery |
 | `make elab` | the synthesis tool's lint: no latch, loop, undriven or multiply driven net, and no warning outside its waiver list |
 | `make test` | unit, model and top-level tests on fixed seeds |
 | `make coverage` | the suite again with Verilator line and branch coverage, merged over both sizes, and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs (`doc/formal.rst`) |
 | `make mutants` | the mutants of the units whose own tests pass |
 | `make model` | the Murphi protocol models (outside CI, needs the Debian package rumur) |
-| `make accuracy` | decoder and estimator accuracy runs of the model (outside CI, about 30 minutes) |
+| `make accuracy` | decoder, estimator and carrier-phase recovery accuracy runs of the models (outside CI, about 50 minutes) |
 | `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
+| `make synth-cpr` | synthesis of the carrier-phase recovery at 600 MHz on ASAP7 (outside CI, about 3 minutes) |
 | `make pnr` | synthesis and layout of each unit at LIFT = 32 on ASAP7 at the slow and fast corners, with a check of the reports (outside CI, about 10 minutes) |
 | `make unit-paths` | the paths between units from the unit layouts in `build/pnr`, both corners (outside CI, about 3 minutes) |
 | `make top-paths` | the same check on a layout of the whole top (`make pnr PNR_UNITS=nyk_fec`, outside CI, about 5 minutes) |
@@ -199,3 +272,8 @@ between units.
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
 | Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
+| Carrier-phase recovery: phase-noise penalty | At 200 kHz the floating-point algorithm needs 1.03 dB over known-phase detection at +5 MHz (0.94 dB at 0 MHz), against at most 1.0 dB (`make accuracy`). About 0.7 dB of it comes from the block's own cycle slips with the window of 17 cycles per polarization, each of which leaves wrong quadrants until the next header. The algorithm is the specification's and was measured once, not tuned. |
+| Carrier-phase recovery: spontaneous slips | At Es/N0 = 12.7 dB (BER 2e-2) the top-level cases see a slip in roughly one frame in three to ten, and at 10 dB in about half the frames. Each is corrected at the next header and costs that one frame through the codec (`cpr_cr01_slip_ber`, `cpr_slip_ber`). |
+| Carrier-phase recovery: level headroom | At the reset LEVEL of 32 the constellation's corners turned by up to 45 degrees reach 136 and clip in the 8-bit input, which costs 0.19 to 0.35 dB against floating point, so the fixed-point figure is taken at A = 24. The equalizer's gain control should hold A near 24. |
+| Carrier-phase recovery: accuracy coverage | The false-correction run covers 10^5 frames with the floating-point model and 2,000 with the bit-exact one, which is too slow for more. The penalty runs cover offsets of 0 and +-5 MHz at rate 8, without level errors, steps or gaps. |
+| Carrier-phase recovery: synthesis margin | The block meets 600 MHz by 1 ps in the layout estimate of `make synth-cpr`. Before repair, with ideal clocks, the paths from the rotation tables into the multipliers of `nyk_cpr_rotate` and `nyk_cpr_bps` are up to 203 ps short. |
