@@ -128,12 +128,12 @@ named:
 | Throughput | 4 symbols a cycle at 600 MHz, every cycle | every cycle, no stall, in every top-level case | `make test` (`cpr_*`) |
 | Latency | fixed, identical for every symbol and setting, at most 64 cycles | 64 cycles, every output cycle (valid, symbols, sideband, `irq`) and every register read bit-exact with the model in every top-level case | `make test` (`cpr_*`, through `dv/scripts/cpr_check.py`) |
 | Phase-noise penalty, 200 kHz, offsets 0 and +-5 MHz, BER 2e-2 | at most 1.0 dB over known-phase detection (12.71 dB) | 0.94 dB (0 MHz), 0.97 dB (-5 MHz), 1.03 dB (+5 MHz); 0.28 dB without the bursts of the block's own slips | `make accuracy` |
-| Fixed-point penalty over the floating-point model, same B, W and loop | at most 0.2 dB | -0.04 to 0.07 dB (level A = 24) | `make accuracy` |
+| Fixed-point penalty over the floating-point model, same B, W and loop | at most 0.2 dB, with the RTL bit-exact at the corner points | -0.04 to 0.07 dB (level A = 24); the RTL bit-exact with the model at 200 kHz, 13.7 dB and 0, +5 and -5 MHz | `make accuracy`, `make test` (`cpr_corner_200k_*`) |
 | Frequency capture | +-5 MHz from reset and a 1 MHz step settled within 20,000 cycles, no uncorrected slip | frequency word within 97 kHz of the offset after 20,000 cycles, every frame right after acquisition | `make test` (`cpr_freq_plus5`, `cpr_freq_minus5_step`) |
 | Slips | a quarter, half or three-quarter turn in either polarization or both corrected from the first header after it with a valid control word; only that frame lost through the codec | every scripted and spontaneous slip corrected at the next header; through the demapper and the codec only the frame of each slip lost, every other frame delivered on time | `make test` (`cpr_slip_*`, `cpr_step_*`, `cpr_cr01_slip_ber`, `cpr_system_*`) |
 | False corrections at 10 dB, 200 kHz | none in 10^5 frames | none in 104,400 frames (floating-point model, 49,440 true corrections), none in 2,000 frames of the bit-exact model | `make accuracy` |
 | False acquisition of a frame-less stream at T = 6 | never | 257 candidates, none confirmed | `make accuracy`, `cpr_cr04_frameless` |
-| Acquisition | both polarizations right from the first header with a valid word, acquired flag at the confirming header | every rotation pair, in data and fill frames, right from the first header | `make test` (`cpr_acquire_rotations`) |
+| Acquisition | both polarizations right from the first header with a valid word, acquired flag at the confirming header | every rotation pair, in data and fill frames, right from the first header at 18 dB; during a pull-in from +-5 MHz at 13.7 dB not before the fourth header (known issues) | `make test` (`cpr_acquire_rotations`, `cpr_corner_200k_*`) |
 | Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | +1 ps (77,736 cells, 21,174 registers, 12,658 um2) | `make synth-cpr` |
 
 ## Layout
@@ -277,3 +277,4 @@ between units.
 | Carrier-phase recovery: level headroom | At the reset LEVEL of 32 the constellation's corners turned by up to 45 degrees reach 136 and clip in the 8-bit input, which costs 0.19 to 0.35 dB against floating point, so the fixed-point figure is taken at A = 24. The equalizer's gain control should hold A near 24. |
 | Carrier-phase recovery: accuracy coverage | The false-correction run covers 10^5 frames with the floating-point model and 2,000 with the bit-exact one, which is too slow for more. The penalty runs cover offsets of 0 and +-5 MHz at rate 8, without level errors, steps or gaps. |
 | Carrier-phase recovery: synthesis margin | The block meets 600 MHz by 1 ps in the layout estimate of `make synth-cpr`. Before repair, with ideal clocks, the paths from the rotation tables into the multipliers of `nyk_cpr_rotate` and `nyk_cpr_bps` are up to 203 ps short. |
+| Carrier-phase recovery: acquisition during pull-in | With +-5 MHz from reset at 13.7 dB and 200 kHz the first candidate comes only at the fourth or fifth header, while the frequency loop pulls in, so `cpr_corner_200k_plus5` and `cpr_corner_200k_minus5` fail their acquisition check (allowed: two headers) and are listed as known failures. Their output is bit-exact with the model. At 17 dB the same offsets acquire at the first or second header (`cpr_freq_plus5`, `cpr_freq_minus5_step`). |
