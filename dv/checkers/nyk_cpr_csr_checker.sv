@@ -34,6 +34,14 @@ module nyk_cpr_csr_checker (
     input logic                            hunt_enable,
     input logic                            correct_enable,
     input logic                            frequency_write,
+    input logic                            event_candidate,
+    input logic                            event_acquired,
+    input logic                            event_found,
+    input logic                            event_missed,
+    input logic                            event_word_failed,
+    input logic                            event_slip_x,
+    input logic                            event_slip_y,
+    input logic                            event_lock_lost,
 
     // Internal state
     input logic                       write_commit,
@@ -294,6 +302,132 @@ module nyk_cpr_csr_checker (
       |(irq_status_reg & irq_enable_reg)
   ))
   else $error("irq does not follow IRQ_STATUS one cycle later");
+
+  // COUNTERS
+  // The wrapper's model decodes SNAPSHOT and CLEAR from the handshakes. A
+  // write paired in cycle t acts in t + 1. live holds the events of every
+  // earlier cycle, a snapshot copies it and a clear keeps the event of its
+  // own cycle. Counts stop at 0xFFFFFFFF.
+  localparam int COUNTERS = `NYK_CPR_COUNTERS;
+  localparam logic [9:0] WORD_COUNTER_CONTROL = 10'(`NYK_CPR_REG_COUNTER_CONTROL >> 2);
+  localparam logic [9:0] WORD_COUNTERS = 10'(`NYK_CPR_REG_COUNTER_BASE >> 2);
+
+  logic [COUNTERS-1:0] counted;
+  assign counted = {
+    event_lock_lost,
+    event_slip_y,
+    event_slip_x,
+    event_word_failed,
+    event_missed,
+    event_found,
+    event_acquired,
+    event_candidate
+  };
+
+  logic [9:0] aw_word_seen;
+  logic [1:0] w_bits_seen;
+  logic       command_valid;
+  logic [9:0] command_word;
+  logic [1:0] command_bits;
+  logic       snapshot_command;
+  logic       clear_command;
+  logic [31:0] live[COUNTERS];
+  logic [31:0] held[COUNTERS];
+
+  assign snapshot_command = command_valid && command_word == WORD_COUNTER_CONTROL && command_bits[0];
+  assign clear_command = command_valid && command_word == WORD_COUNTER_CONTROL && command_bits[1];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      command_valid <= 1'b0;
+      for (int k = 0; k < COUNTERS; k++) begin
+        live[k] <= '0;
+        held[k] <= '0;
+      end
+    end else begin
+      if (aw_take) aw_word_seen <= s_axil_awaddr[11:2];
+      if (w_take) w_bits_seen <= s_axil_wdata[1:0] & {2{s_axil_wstrb[0]}};
+      command_valid <= write_paired;
+      if (write_paired) begin
+        command_word <= aw_take ? s_axil_awaddr[11:2] : aw_word_seen;
+        command_bits <= w_take ? s_axil_wdata[1:0] & {2{s_axil_wstrb[0]}} : w_bits_seen;
+      end
+      for (int k = 0; k < COUNTERS; k++) begin
+        if (clear_command) live[k] <= 32'(counted[k]);
+        else if (live[k] != 32'hFFFF_FFFF) live[k] <= live[k] + 32'(counted[k]);
+        if (snapshot_command) held[k] <= live[k];
+      end
+    end
+  end
+
+  // A read samples its register in the cycle before its answer.
+  logic [1:0] read_age;
+  logic [9:0] read_word;
+  logic       expect_counter;
+  logic [31:0] expect_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_age       <= 2'b00;
+      expect_counter <= 1'b0;
+    end else begin
+      read_age       <= {read_age[0], ar_take};
+      if (ar_take) read_word <= s_axil_araddr[11:2];
+      expect_counter <= read_age[0] && read_word >= WORD_COUNTERS &&
+          read_word < WORD_COUNTERS + 10'(COUNTERS);
+      expect_count   <= held[read_word[2:0]];
+    end
+  end
+
+  a_counter_read :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) read_age[1] && expect_counter |-> s_axil_rresp == 2'b00 && s_axil_rdata == expect_count)
+  else $error("counter read %h, expected %h", $sampled(s_axil_rdata), $sampled(expect_count));
+
+  // READS BEFORE THE FIRST WRITE
+  // FREQUENCY, STATUS, PHASE and IRQ_STATUS follow their inputs and are left out.
+  logic        untouched;
+  logic        expect_reset;
+  logic [31:0] expect_reset_value;
+  logic        reset_known;
+  logic [31:0] reset_value;
+
+  always_comb begin
+    reset_known = 1'b1;
+    reset_value = '0;
+    case (read_word)
+      10'(`NYK_CPR_REG_ID >> 2): reset_value = `NYK_CPR_ID;
+      10'(`NYK_CPR_REG_CONTROL >> 2): reset_value = 32'h0000_000F;
+      10'(`NYK_CPR_REG_LEVEL >> 2): reset_value = 32'd32;
+      10'(`NYK_CPR_REG_WINDOW >> 2): reset_value = 32'd8;
+      10'(`NYK_CPR_REG_LOOP_GAIN >> 2): reset_value = 32'd4;
+      10'(`NYK_CPR_REG_HEADER_CONFIG >> 2): reset_value = 32'h0000_0406;
+      10'(`NYK_CPR_REG_IRQ_ENABLE >> 2), 10'(`NYK_CPR_REG_COUNTER_CONTROL >> 2): reset_value = '0;
+      default: reset_known = read_word >= WORD_COUNTERS && read_word < WORD_COUNTERS + 10'(COUNTERS);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      untouched    <= 1'b1;
+      expect_reset <= 1'b0;
+    end else begin
+      if (write_paired) untouched <= 1'b0;
+      expect_reset       <= read_age[0] && untouched && reset_known;
+      expect_reset_value <= reset_value;
+    end
+  end
+
+  a_reset_read :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) read_age[1] && expect_reset |-> s_axil_rresp == 2'b00 && s_axil_rdata == expect_reset_value)
+  else $error("read before the first write returned %h, not the reset value", $sampled(s_axil_rdata));
+
+  a_interrupt_reset :
+  assert property (@(posedge clk) rst |=> irq_status_reg == '0 && irq_enable_reg == '0)
+  else $error("IRQ_STATUS or IRQ_ENABLE not cleared by reset");
 
   // COVER
   c_write_together :
