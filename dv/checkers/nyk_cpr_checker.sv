@@ -88,6 +88,12 @@ module nyk_cpr_checker (
   )) !m_sym_valid |-> m_sym_data == '0 && m_sym_user == '0)
   else $error("invalid output beat with data or sideband");
 
+  a_stage_valid :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) estimate_valid == valid_line[`NYK_CPR_STAGE_ESTIMATE-1] && rot_valid == valid_line[ROTATED-1])
+  else $error("estimate or rotated valid not at its stage");
+
   a_search_valid :
   assert property (@(posedge clk) disable iff ($sampled(rst)) estimate_valid == estimate_valid_y)
   else $error("the two phase searches disagree on valid");
