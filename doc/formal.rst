@@ -586,3 +586,243 @@ The concurrent SVA that match the proofs are:
    * - ``check_flag``
      - No SVA. The decoder unit benches (``dv/unit/dec/check.py``) compare
        the flag of every checked frame with the model's final syndrome.
+
+Carrier-phase recovery
+----------------------
+
+The proofs of ``nyk_cpr`` read the RTL unchanged, at the block's own widths,
+with reset held in the first cycle and every other input free unless an
+assumption is listed. ``rst`` stays free after the first cycle, so a reset
+can come at any time. The run times are from one run of ``make formal`` with
+the six proofs on a loaded machine. On their own each takes 4 to 12 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Top
+     - Engine
+     - Result
+     - Run time
+   * - ``cpr_latency.sby``
+     - ``nyk_cpr``
+     - abc pdr
+     - Proved, unbounded
+     - 22 s
+   * - ``cpr_window.sby``
+     - ``nyk_cpr_bps_window``, two test phases
+     - smtbmc k-induction
+     - Proved, induction depth 4
+     - 15 s
+   * - ``cpr_boundary.sby``
+     - ``nyk_cpr_rotate``
+     - smtbmc k-induction
+     - Proved, induction depth 3
+     - 14 s
+   * - ``cpr_frame_fix.sby``
+     - ``nyk_cpr_frame_track``
+     - smtbmc k-induction
+     - Proved, induction depth 3
+     - 4 s
+   * - ``cpr_csr_counter.sby``
+     - ``nyk_cpr_csr``
+     - smtbmc k-induction
+     - Proved, induction depth 3
+     - 13 s
+   * - ``cpr_csr_reset.sby``
+     - ``nyk_cpr_csr``
+     - abc pdr
+     - Proved, unbounded
+     - 29 s
+
+Fixed latency
+~~~~~~~~~~~~~
+
+``formal/cpr_latency.sv`` wraps the whole block and keeps its own line of
+64 ``s_sym_valid`` values, cleared by reset. It proves that ``m_sym_valid``
+is low in every cycle with ``rst`` high and otherwise equals ``s_sym_valid``
+of 64 cycles earlier, low when a reset came in between. The stage valids are
+proved on the same line: ``nco_valid`` at 6 cycles, both searches'
+``estimate_valid`` at 27 and ``rot_valid`` at 32. The datapaths fall out of
+the cone of influence, so no cut is needed.
+
+Window sums
+~~~~~~~~~~~
+
+``formal/cpr_window.sv`` wraps ``nyk_cpr_bps_window`` with two test phases
+and full 9-bit metrics. WINDOW is free over all 16 values, the ones the
+register refuses included. The wrapper keeps its own 17-tap delay line, with
+only the valids reset, and proves that in every cycle t + 3 the sum of each
+test phase equals the sum of the valid taps at most W from the centre in
+cycle t, with W held in t, and that ``window_valid`` is the centre tap's valid
+of cycle t. Resets and changes of W come at any time.
+
+The wrapper adds its taps in threes and then in two halves. No partial sum
+can overflow (17 x 511 is below 2^14), so the order does not change the
+sum, and it lets the solver match the adder tree. With a plain running sum
+the same induction took over a minute at two phases. The strengthening
+assertions tie the wrapper's valids to the unit's and the metric of every
+valid tap to the unit's tap. Invalid taps are never compared, because the
+unit does not reset its metrics. Sixteen test phases prove in about two
+minutes, so the file runs at two.
+
+Correction boundary
+~~~~~~~~~~~~~~~~~~~
+
+``formal/cpr_boundary.sv`` wraps ``nyk_cpr_rotate``. The decision inputs are
+free in every cycle, with any ``header_age`` from 0 to 63, any fixes and
+pulses back to back, which covers every sequence the tracker can send. K
+follows the pulses as ``nyk_cpr_phase`` forms it: reset clears it and a
+pulse held in d - 1 is added from cycle d. The rotated symbols are cut
+(``cutpoint`` on each slot's ``symbol_reg``), so ``rot_data`` is free and the
+multipliers drop out.
+
+The wrapper follows one beat c, picked by a free input when the beat is at
+the oscillator output (c + 6), and proves:
+
+* the beat's coarse quarter turn is a >> 4, with a = (P + 16K - 8) mod 64
+  and P and K held in c + 28, or 0 with ENABLE 0,
+* in c + 64 the beat leaves with its own valid, and a valid beat leaves as
+  its ``rot_data`` of c + 32 turned by F, where F is the sum modulo 4 of the
+  fixes of every pulse held from c + 28 to c + 62 about a header starting at
+  or before beat c. Slots 0 and 1 are left out when the header starts in
+  slot 2 of beat c itself. F is 0 with ENABLE 0.
+
+A pulse held in d - 1 is in that range for exactly the beats from h to
+d - 29 that reach the fix stage in cycle d or later. These beats read the old
+K, and the beats from d - 28 on carry the fix in K instead. Every beat
+therefore takes each fix exactly once, and no beat before the header takes
+it. Because F is compared as a sum, a fix taken twice is found as well. The
+strengthening assertions hold the watched beat's valid, enable, data, coarse
+turn and running fix at every stage it passes.
+
+Tracker corrections
+~~~~~~~~~~~~~~~~~~~
+
+``formal/cpr_frame_fix.sv`` wraps ``nyk_cpr_frame_track``. Its inputs from
+the pattern and word units (distances, turns, fills, ages, readings) and the
+settings are free, so every output of those units is covered. The only
+assumption is that a valid reading has CURRENT and NEXT at 8 or less, as the
+word unit passes no other word. The wrapper counts the valid beats since
+the last header decision (a candidate or a found header) and proves that a
+decision pulse with a nonzero fix:
+
+* marks a header and was decided on a valid beat,
+* comes from HUNT only as a candidate with HUNT set,
+* otherwise comes from LOCKED with CORRECT set, and its header lies
+  456m + 16r valid beats after the last header, with m from 1 to 5 and r from
+  0 to 8m. These are the positions expected or searched with up to four
+  missed headers in between.
+
+PROVISIONAL therefore never corrects. The strengthening assertions bound the
+rates by 8, the misses by 4 (0 out of LOCKED) and the position register by
+the frame length (by F(8) while searching), and show that out of HUNT the
+position counts from a point a whole number of missed frames after the last
+header.
+
+Registers
+~~~~~~~~~
+
+``formal/cpr_csr_counter.sv`` is the codec's counter proof for the eight
+counters of ``nyk_cpr_csr``, with counter k at 0x100 + 4k fed by its event in
+the order of the register map. Counts and snapshots start free, saturation at
+0xFFFFFFFF, SNAPSHOT, CLEAR and the event of the command's own cycle follow
+the specification, and every counter read answers OKAY with the modelled
+snapshot. ``formal/cpr_csr_reset.sv`` proves the reset rules:
+
+* the three readies, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low
+  in every cycle with ``rst`` high, so no transfer is accepted in reset, and
+  the readies are high in the first cycle after it,
+* after a reset no response comes before a new access of its channel is
+  accepted, and half a write held at the reset is dropped,
+* in the cycle after a reset the settings, IRQ_ENABLE, IRQ_STATUS, the
+  registered STATUS fields and every counter and snapshot hold their reset
+  values,
+* a read before the first write since the reset answers OKAY with the reset
+  value of ID, CONTROL, LEVEL, WINDOW, LOOP_GAIN, HEADER_CONFIG, IRQ_ENABLE,
+  COUNTER_CONTROL and the eight counters.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run against one-line faults in a copy of the RTL under
+``build/``, and each run failed. Where only the induction fails, SymbiYosys
+reports the proof as undecided, which ``make formal`` counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Planted fault
+     - Result
+   * - ``cpr_latency``
+     - output valid kept through reset, output valid not gated by ``rst``,
+       lookahead one stage short
+     - counterexamples at steps 1, 0 and 64
+   * - ``cpr_window``
+     - window one tap narrower, valid line not reset, centre valid from the
+       tap before, one phase's halves summed from the groups of phase 0
+     - reset fault at step 1. The others fail the induction, and BMC finds
+       them at steps 4, 11 and 4
+   * - ``cpr_boundary``
+     - fix taken by the beat that read the new K, header's first beat left
+       out, slot 1 fixed in a header starting in slot 2
+     - the induction fails on the running fix. BMC without the
+       strengthening finds a wrong output beat at step 59 for the first two
+   * - ``cpr_frame_fix``
+     - fix on a failed confirmation, known position one beat late, slip
+       corrected with CORRECT off, search without the 16-beat step, wrong
+       position after a missed searched header
+     - the induction fails on the property (first, third and fourth) or on
+       the position invariant. Lock needs over 900 cycles from reset, so no
+       BMC was run
+   * - ``cpr_csr_counter``
+     - clear a cycle early, SLIPS_X fed by the slip of Y, a wrapping count,
+       snapshot without the registered event
+     - counterexamples at steps 1 and 2
+   * - ``cpr_csr_reset``
+     - LEVEL reset to 31, ``s_axil_arready`` not gated by ``rst``,
+       ``rvalid_reg`` kept through reset
+     - counterexamples at steps 0 and 1
+
+Not proved
+~~~~~~~~~~
+
+* The arithmetic of the oscillator, the test rotations, the metrics, the
+  argmin, the unwrap and the fine rotation. The top-level and unit tests
+  compare them bit for bit with the model.
+* The window sums of test phases 2 to 15. They are further instances of the
+  same loop as phases 0 and 1.
+* The pattern and word units, and the choice of the expected rate. The
+  tracker proof allows any rate from 0 to 8 in each frame, so it does not
+  show that the tracker expects the rate the control word announced.
+* The sideband (HEADER, HEADER_SLOT, SLIP and ACQUIRED marks) and the
+  counters' events from the tracker.
+* Liveness, as for the codec.
+
+Simulation checks
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Checker assertions
+   * - ``cpr_latency``
+     - ``a_valid_reset``, ``a_fixed_latency``, ``a_stage_valid``,
+       ``a_search_valid`` (``nyk_cpr_checker``)
+   * - ``cpr_window``
+     - ``a_window_sum``, ``a_window_valid`` (``nyk_cpr_window_checker``)
+   * - ``cpr_boundary``
+     - ``a_correction_boundary``, ``a_quadrant_x``, ``a_quadrant_y``
+       (``nyk_cpr_checker``)
+   * - ``cpr_frame_fix``
+     - ``a_fix_at_header``, ``a_fix_cause``, ``a_candidate_in_hunt``,
+       ``a_header_expected`` (``nyk_cpr_checker``)
+   * - ``cpr_csr_counter``
+     - ``a_counter_read`` (``nyk_cpr_csr_checker``). Saturation is not
+       reached in simulation.
+   * - ``cpr_csr_reset``
+     - ``a_ready_reset``, ``a_valid_reset``, ``a_settings_reset``,
+       ``a_interrupt_reset``, ``a_reset_read``, ``a_b_after_request``,
+       ``a_r_after_request`` (``nyk_cpr_csr_checker``)
