@@ -324,15 +324,15 @@ module nyk_cpr_csr_checker (
     event_candidate
   };
 
-  logic [9:0] aw_word_seen;
-  logic [1:0] w_bits_seen;
-  logic       command_valid;
-  logic [9:0] command_word;
-  logic [1:0] command_bits;
-  logic       snapshot_command;
-  logic       clear_command;
-  logic [31:0] live[COUNTERS];
-  logic [31:0] held[COUNTERS];
+  logic [ 9:0] aw_word_seen;
+  logic [ 1:0] w_bits_seen;
+  logic        command_valid;
+  logic [ 9:0] command_word;
+  logic [ 1:0] command_bits;
+  logic        snapshot_command;
+  logic        clear_command;
+  logic [31:0] live             [COUNTERS];
+  logic [31:0] held             [COUNTERS];
 
   assign snapshot_command = command_valid && command_word == WORD_COUNTER_CONTROL && command_bits[0];
   assign clear_command = command_valid && command_word == WORD_COUNTER_CONTROL && command_bits[1];
@@ -361,9 +361,9 @@ module nyk_cpr_csr_checker (
   end
 
   // A read samples its register in the cycle before its answer.
-  logic [1:0] read_age;
-  logic [9:0] read_word;
-  logic       expect_counter;
+  logic [ 1:0] read_age;
+  logic [ 9:0] read_word;
+  logic        expect_counter;
   logic [31:0] expect_count;
 
   always_ff @(posedge clk) begin
@@ -371,11 +371,11 @@ module nyk_cpr_csr_checker (
       read_age       <= 2'b00;
       expect_counter <= 1'b0;
     end else begin
-      read_age       <= {read_age[0], ar_take};
+      read_age <= {read_age[0], ar_take};
       if (ar_take) read_word <= s_axil_araddr[11:2];
       expect_counter <= read_age[0] && read_word >= WORD_COUNTERS &&
           read_word < WORD_COUNTERS + 10'(COUNTERS);
-      expect_count   <= held[read_word[2:0]];
+      expect_count <= held[read_word[2:0]];
     end
   end
 
@@ -404,7 +404,8 @@ module nyk_cpr_csr_checker (
       10'(`NYK_CPR_REG_LOOP_GAIN >> 2): reset_value = 32'd4;
       10'(`NYK_CPR_REG_HEADER_CONFIG >> 2): reset_value = 32'h0000_0406;
       10'(`NYK_CPR_REG_IRQ_ENABLE >> 2), 10'(`NYK_CPR_REG_COUNTER_CONTROL >> 2): reset_value = '0;
-      default: reset_known = read_word >= WORD_COUNTERS && read_word < WORD_COUNTERS + 10'(COUNTERS);
+      default:
+      reset_known = read_word >= WORD_COUNTERS && read_word < WORD_COUNTERS + 10'(COUNTERS);
     endcase
   end
 
@@ -423,7 +424,8 @@ module nyk_cpr_csr_checker (
   assert property (@(posedge clk) disable iff ($sampled(
       rst
   )) read_age[1] && expect_reset |-> s_axil_rresp == 2'b00 && s_axil_rdata == expect_reset_value)
-  else $error("read before the first write returned %h, not the reset value", $sampled(s_axil_rdata));
+  else
+    $error("read before the first write returned %h, not the reset value", $sampled(s_axil_rdata));
 
   a_interrupt_reset :
   assert property (@(posedge clk) rst |=> irq_status_reg == '0 && irq_enable_reg == '0)

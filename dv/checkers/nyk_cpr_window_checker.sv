@@ -65,7 +65,8 @@ module nyk_cpr_window_checker #(
 
   a_window_sum :
   assert property (@(posedge clk) disable iff (!known[TREE]) window_sum == $past(expect_sum, TREE))
-  else $error("window sum %h, expected %h", $sampled(window_sum), $sampled($past(expect_sum, TREE)));
+  else
+    $error("window sum %h, expected %h", $sampled(window_sum), $sampled($past(expect_sum, TREE)));
 
   a_window_valid :
   assert property (@(posedge clk) disable iff (!known[TREE]) window_valid == centre_valid[TREE])
