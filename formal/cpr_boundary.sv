@@ -2,26 +2,26 @@
 `include "nyk_defs.vh"
 
 module nyk_cpr_boundary_formal (
-    input wire                           clk,
-    input wire                           rst,
+    input wire clk,
+    input wire rst,
     input wire [`NYK_CPR_NCO_BEAT_W-1:0] nco_data,
-    input wire                           nco_valid,
-    input wire                           nco_enable,
-    input wire [   `NYK_CPR_PHASE_W-1:0] phase_x,
-    input wire [   `NYK_CPR_PHASE_W-1:0] phase_y,
-    input wire [    `NYK_CPR_QUAD_W-1:0] quadrant_x,
-    input wire [    `NYK_CPR_QUAD_W-1:0] quadrant_y,
-    input wire                           decision_valid,
-    input wire [    `NYK_CPR_QUAD_W-1:0] fix_x,
-    input wire [    `NYK_CPR_QUAD_W-1:0] fix_y,
-    input wire [     `NYK_CPR_AGE_W-1:0] header_age,
-    input wire                           header_slot,
-    input wire                           mark_header,
-    input wire                           mark_slip_x,
-    input wire                           mark_slip_y,
-    input wire                           acquired_set,
-    input wire                           acquired_clear,
-    input wire                           watch                // start watching the beat at the oscillator output
+    input wire nco_valid,
+    input wire nco_enable,
+    input wire [`NYK_CPR_PHASE_W-1:0] phase_x,
+    input wire [`NYK_CPR_PHASE_W-1:0] phase_y,
+    input wire [`NYK_CPR_QUAD_W-1:0] quadrant_x,
+    input wire [`NYK_CPR_QUAD_W-1:0] quadrant_y,
+    input wire decision_valid,
+    input wire [`NYK_CPR_QUAD_W-1:0] fix_x,
+    input wire [`NYK_CPR_QUAD_W-1:0] fix_y,
+    input wire [`NYK_CPR_AGE_W-1:0] header_age,
+    input wire header_slot,
+    input wire mark_header,
+    input wire mark_slip_x,
+    input wire mark_slip_y,
+    input wire acquired_set,
+    input wire acquired_clear,
+    input wire watch  // start watching the beat at the oscillator output
 );
 
   localparam SLOTS = `NYK_CPR_SLOTS;
@@ -42,10 +42,10 @@ module nyk_cpr_boundary_formal (
   localparam LEAVE = LATENCY - NCO;  // m_sym in c + 64
   localparam HEADER_AT_BEAT = ROTATED - NCO;  // h = c when header_age = age - 26
 
-  wire [BEAT_W-1:0] rot_data;
-  wire              rot_valid;
-  wire [BEAT_W-1:0] m_sym_data;
-  wire              m_sym_valid;
+  wire [         BEAT_W-1:0] rot_data;
+  wire                       rot_valid;
+  wire [         BEAT_W-1:0] m_sym_data;
+  wire                       m_sym_valid;
   wire [`NYK_CPR_USER_W-1:0] m_sym_user;
 
   nyk_cpr_rotate dut (
@@ -105,10 +105,10 @@ module nyk_cpr_boundary_formal (
   // WATCHED BEAT
   // One beat is picked at the oscillator output and followed to the output.
   // A reset drops it.
-  reg             watching = 1'b0;
-  reg [      6:0] age;
-  reg             watch_valid;
-  reg             watch_enable;
+  reg watching = 1'b0;
+  reg [6:0] age;
+  reg watch_valid;
+  reg watch_enable;
   reg [QUAD_W-1:0] turn_x;
   reg [QUAD_W-1:0] turn_y;
   reg [BEAT_W-1:0] rotated;
@@ -173,8 +173,8 @@ module nyk_cpr_boundary_formal (
   reg [BEAT_W-1:0] expect_data;
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1)
-      expect_data[slot*SLOT_W+:SLOT_W] = quarter_turns(
-          rotated[slot*SLOT_W+:SLOT_W], watch_enable ? fix_expect[slot] : {QUAD_W{1'b0}});
+    expect_data[slot*SLOT_W+:SLOT_W] = quarter_turns(
+        rotated[slot*SLOT_W+:SLOT_W], watch_enable ? fix_expect[slot] : {QUAD_W{1'b0}});
   end
 
   // K READ BY THE BEAT

@@ -113,21 +113,21 @@ module nyk_cpr_csr_count_formal (
   // COUNTER COMMANDS
   // A write is paired in the cycle of its later handshake and executes in the
   // cycle after, which is the cycle of its SNAPSHOT and CLEAR.
-  reg       aw_unpaired = 1'b0;
-  reg       w_unpaired = 1'b0;
+  reg aw_unpaired = 1'b0;
+  reg w_unpaired = 1'b0;
   reg [9:0] aw_word;
   reg [1:0] w_bits;
-  reg       w_strobe;
-  reg       command_valid = 1'b0;
+  reg w_strobe;
+  reg command_valid = 1'b0;
   reg [9:0] command_word;
   reg [1:0] command_bits;
 
-  wire       write_paired = (aw_take || aw_unpaired) && (w_take || w_unpaired) && (aw_take || w_take);
+  wire write_paired = (aw_take || aw_unpaired) && (w_take || w_unpaired) && (aw_take || w_take);
   wire [9:0] paired_word = aw_take ? s_axil_awaddr[11:2] : aw_word;
   wire [1:0] paired_bits = w_take ? s_axil_wdata[1:0] & {2{s_axil_wstrb[0]}} : w_bits & {2{w_strobe}};
-  wire       control_write = !rst && command_valid && command_word == WORD_COUNTER_CONTROL;
-  wire       snapshot_command = control_write && command_bits[0];
-  wire       clear_command = control_write && command_bits[1];
+  wire control_write = !rst && command_valid && command_word == WORD_COUNTER_CONTROL;
+  wire snapshot_command = control_write && command_bits[0];
+  wire clear_command = control_write && command_bits[1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -201,11 +201,11 @@ module nyk_cpr_csr_count_formal (
 
   // READS OF THE COUNTERS
   // A read samples its register in the cycle before its answer.
-  reg [1:0] read_age = 2'b00;
-  reg [9:0] read_word;
-  reg       expect_valid;
-  reg [31:0] expect_value;
-  wire      read_counter = read_word >= WORD_COUNTERS && read_word < WORD_COUNTERS + COUNTERS;
+  reg  [ 1:0] read_age = 2'b00;
+  reg  [ 9:0] read_word;
+  reg         expect_valid;
+  reg  [31:0] expect_value;
+  wire        read_counter = read_word >= WORD_COUNTERS && read_word < WORD_COUNTERS + COUNTERS;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -236,7 +236,8 @@ module nyk_cpr_csr_count_formal (
   // Full counters stay full
   reg [COUNTERS-1:0] full_last = {COUNTERS{1'b0}};
   always @(posedge clk) begin
-    for (k = 0; k < COUNTERS; k = k + 1) full_last[k] <= !rst && !clear_command && counter_live[k] == COUNT_MAX;
+    for (k = 0; k < COUNTERS; k = k + 1)
+    full_last[k] <= !rst && !clear_command && counter_live[k] == COUNT_MAX;
   end
 
   always @(*) begin

@@ -26,22 +26,22 @@ module nyk_cpr_csr_reset_formal (
     input wire [                 7:0] events
 );
 
-  wire        s_axil_awready;
-  wire        s_axil_wready;
-  wire [ 1:0] s_axil_bresp;
-  wire        s_axil_bvalid;
-  wire        s_axil_arready;
-  wire [31:0] s_axil_rdata;
-  wire [ 1:0] s_axil_rresp;
-  wire        s_axil_rvalid;
-  wire        irq;
-  wire        enable;
-  wire        loop_enable;
-  wire        hunt_enable;
-  wire        correct_enable;
-  wire [`NYK_CPR_LEVEL_W-1:0] level;
-  wire [`NYK_CPR_WINDOW_W-1:0] window;
-  wire [`NYK_CPR_GAIN_W-1:0] loop_gain;
+  wire                            s_axil_awready;
+  wire                            s_axil_wready;
+  wire [                     1:0] s_axil_bresp;
+  wire                            s_axil_bvalid;
+  wire                            s_axil_arready;
+  wire [                    31:0] s_axil_rdata;
+  wire [                     1:0] s_axil_rresp;
+  wire                            s_axil_rvalid;
+  wire                            irq;
+  wire                            enable;
+  wire                            loop_enable;
+  wire                            hunt_enable;
+  wire                            correct_enable;
+  wire [    `NYK_CPR_LEVEL_W-1:0] level;
+  wire [   `NYK_CPR_WINDOW_W-1:0] window;
+  wire [     `NYK_CPR_GAIN_W-1:0] loop_gain;
   wire [`NYK_CPR_THRESHOLD_W-1:0] threshold;
   wire [`NYK_CPR_THRESHOLD_W-1:0] slip_threshold;
 
@@ -114,8 +114,8 @@ module nyk_cpr_csr_reset_formal (
   wire w_take = s_axil_wvalid && s_axil_wready;
   wire ar_take = s_axil_arvalid && s_axil_arready;
 
-  reg  aw_unpaired;
-  reg  w_unpaired;
+  reg aw_unpaired;
+  reg w_unpaired;
   wire write_paired = (aw_take || aw_unpaired) && (w_take || w_unpaired) && (aw_take || w_take);
   reg [1:0] read_age;
 

@@ -180,9 +180,11 @@ module nyk_cpr_frame_fix_formal (
       if (dut.state_reg != `NYK_CPR_STATE_HUNT) begin
         assert (header_known || header_pulse);
         assert (position >= 1);
-        if (dut.search_reg) assert (position <= FRAME_BASE + FRAME_STEP * RATE_MAX);
-        else assert (position <= frame_current);
-        if (dut.state_reg == `NYK_CPR_STATE_PROVISIONAL) assert (dut.misses_reg == 0 && !dut.search_reg);
+        if (dut.search_reg)
+          assert (position <= FRAME_BASE + FRAME_STEP * RATE_MAX);
+          else assert (position <= frame_current);
+        if (dut.state_reg == `NYK_CPR_STATE_PROVISIONAL)
+          assert (dut.misses_reg == 0 && !dut.search_reg);
         if (!header_pulse) assert (missed_spacing);
       end
       if (header_pulse) assert (position == 1);

@@ -62,14 +62,14 @@ module nyk_cpr_window_formal #(
   localparam GROUP_TAPS = 3;
   localparam GROUPS = (TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
 
-  reg [SUM_W-1:0] expect_sum[0:PHASES-1];
-  reg [SUM_W-1:0] group_sum;
-  reg [SUM_W-1:0] half_sum;
-  reg             tap_valid;
-  reg [METRIC_W-1:0] tap_metric;
-  integer            distance;
-  integer            group;
-  integer            member;
+  reg     [   SUM_W-1:0] expect_sum [0:PHASES-1];
+  reg     [   SUM_W-1:0] group_sum;
+  reg     [   SUM_W-1:0] half_sum;
+  reg                    tap_valid;
+  reg     [METRIC_W-1:0] tap_metric;
+  integer                distance;
+  integer                group;
+  integer                member;
 
   always @(*) begin
     for (phase = 0; phase < PHASES; phase = phase + 1) begin
@@ -80,10 +80,10 @@ module nyk_cpr_window_formal #(
         for (member = 0; member < GROUP_TAPS; member = member + 1) begin
           tap = group * GROUP_TAPS + member;
           if (tap < TAPS) begin
-            tap_valid  = (tap == 0) ? beat_valid : valid_line[tap];
+            tap_valid = (tap == 0) ? beat_valid : valid_line[tap];
             tap_metric = (tap == 0) ? beat_metric[phase*METRIC_W+:METRIC_W] :
                 metric_line[tap][phase*METRIC_W+:METRIC_W];
-            distance   = (tap < CENTRE) ? CENTRE - tap : tap - CENTRE;
+            distance = (tap < CENTRE) ? CENTRE - tap : tap - CENTRE;
             if (tap_valid && distance <= {28'd0, window}) group_sum = group_sum + tap_metric;
           end
         end
@@ -106,7 +106,7 @@ module nyk_cpr_window_formal #(
     for (phase = 0; phase < PHASES; phase = phase + 1) begin
       expect_delay[1][phase] <= expect_sum[phase];
       for (stage = 2; stage <= TREE; stage = stage + 1)
-        expect_delay[stage][phase] <= expect_delay[stage-1][phase];
+      expect_delay[stage][phase] <= expect_delay[stage-1][phase];
     end
     known_delay <= {known_delay[TREE-1:1], started};
     valid_delay <= rst ? {TREE{1'b0}} : {valid_delay[TREE-1:1], valid_line[CENTRE]};
@@ -116,7 +116,7 @@ module nyk_cpr_window_formal #(
   always @(*) begin
     if (started && known_delay[TREE]) begin
       for (phase = 0; phase < PHASES; phase = phase + 1)
-        assert (window_sum[phase*SUM_W+:SUM_W] == expect_delay[TREE][phase]);
+      assert (window_sum[phase*SUM_W+:SUM_W] == expect_delay[TREE][phase]);
     end
     if (started && known_delay[TREE]) assert (window_valid == valid_delay[TREE]);
   end
