@@ -768,7 +768,7 @@ reports the proof as undecided, which ``make formal`` counts as a failure.
      - fix taken by the beat that read the new K, header's first beat left
        out, slot 1 fixed in a header starting in slot 2
      - the induction fails on the running fix. BMC without the
-       strengthening finds a wrong output beat at step 59 for the first two
+       strengthening finds a wrong output beat at step 59 for each
    * - ``cpr_frame_fix``
      - fix on a failed confirmation, known position one beat late, slip
        corrected with CORRECT off, search without the 16-beat step, wrong
