@@ -13,7 +13,7 @@ CPR_LIST   ?= rtl/nyk_cpr.f
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr pnr unit-paths top-paths equivalence gatelevel mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr pnr pnr-cpr unit-paths top-paths equivalence gatelevel mutants formal clean
 
 all: lint elab test
 
@@ -89,14 +89,21 @@ synth-cpr:
 
 # PLACE AND ROUTE AT LIFT = 32, UNIT BY UNIT
 PNR_UNITS ?= nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
+PNR_LIST  ?= rtl/nyk_fec_z32.f
 
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
-	  $(call PNR_CMD,$$unit,rtl/nyk_fec_z32.f,$(BUILD_DIR)/pnr/$$unit) || status=1; \
+	  $(call PNR_CMD,$$unit,$(PNR_LIST),$(BUILD_DIR)/pnr/$$unit) || status=1; \
 	  $(PYTHON) syn/check_layout.py $(BUILD_DIR)/pnr/$$unit $$unit || status=1; \
 	done; \
 	exit $$status
+
+# The carrier-phase recovery, unit by unit from its own file list
+CPR_UNITS := nyk_cpr_nco nyk_cpr_bps nyk_cpr_phase nyk_cpr_rotate nyk_cpr_frame nyk_cpr_csr
+
+pnr-cpr:
+	$(MAKE) pnr PNR_UNITS="$(CPR_UNITS)" PNR_LIST=$(CPR_LIST)
 
 # PATHS BETWEEN UNITS
 # From the layouts of the seven units, or from a layout of the whole top
@@ -109,9 +116,10 @@ top-paths:
 
 # EQUIVALENCE OF ONE ROUTED UNIT WITH ITS RTL
 EQUIV_UNIT ?= nyk_out
+EQUIV_LIST ?= rtl/nyk_fec_z32.f
 
 equivalence:
-	$(call EQUIV_CMD,$(EQUIV_UNIT),rtl/nyk_fec_z32.f,$(BUILD_DIR)/pnr/$(EQUIV_UNIT),$(BUILD_DIR)/equivalence/$(EQUIV_UNIT))
+	$(call EQUIV_CMD,$(EQUIV_UNIT),$(EQUIV_LIST),$(BUILD_DIR)/pnr/$(EQUIV_UNIT),$(BUILD_DIR)/equivalence/$(EQUIV_UNIT))
 
 # GATE-LEVEL RUNS OF THE WHOLE TOP AT LIFT = 32
 GATE_CASES ?= top_smoke_loopback top_reset
