@@ -26,8 +26,10 @@ TOP_SECOND_CMD = POPPY=$(POPPY) NYK_SECOND_SIM=$(TOP_SIM) $(PYTHON) dv/scripts/r
 
 # $(1) top module, $(2) file list, $(3) output folder: synthesis, then the
 # OpenROAD flow scripts on laypnr with syn/config.mk. A top that holds the
-# units keeps them.
-PNR_CMD = bash tools/pnr.sh $(1) $(2) $(3) $(SYNTH_UNITS)
+# units keeps them, those of the carrier-phase recovery when the file list is
+# its own.
+PNR_KEEP = $(if $(findstring nyk_cpr,$(2)),$(CPR_SYNTH_UNITS),$(SYNTH_UNITS))
+PNR_CMD = bash tools/pnr.sh $(1) $(2) $(3) $(PNR_KEEP)
 
 # $(1) unit, $(2) file list, $(3) its layout folder, $(4) output folder
 EQUIV_CMD = bash tools/eqcheck.sh $(1) $(2) $(3) $(4)
