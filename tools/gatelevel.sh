@@ -17,15 +17,22 @@ mkdir -p "$outdir"
 outdir=$(cd "$outdir" && pwd)
 cd "$root"
 
-lift=$(sed -n 's/^+define+NYK_LIFT=\([0-9]*\).*/\1/p' "$filelist" | head -n 1)
-for case_name in $cases; do
-  case_lift=$("$python" -c 'import json, sys; print(json.load(open(sys.argv[1])).get("lift", 32))' \
-    "dv/tests/cases/$case_name.json")
-  if [ -z "$lift" ] || [ "$lift" != "$case_lift" ]; then
-    echo "gatelevel.sh: $filelist builds LIFT=${lift:-?}, $case_name runs LIFT=$case_lift" >&2
-    exit 2
-  fi
-done
+# The carrier-phase recovery has its own runner and no LIFT
+runner=dv/scripts/run_top.py
+lift=""
+if [ "$top" = nyk_cpr ]; then
+  runner=dv/cpr/run_cpr.py
+else
+  lift=$(sed -n 's/^+define+NYK_LIFT=\([0-9]*\).*/\1/p' "$filelist" | head -n 1)
+  for case_name in $cases; do
+    case_lift=$("$python" -c 'import json, sys; print(json.load(open(sys.argv[1])).get("lift", 32))' \
+      "dv/tests/cases/$case_name.json")
+    if [ -z "$lift" ] || [ "$lift" != "$case_lift" ]; then
+      echo "gatelevel.sh: $filelist builds LIFT=${lift:-?}, $case_name runs LIFT=$case_lift" >&2
+      exit 2
+    fi
+  done
+fi
 
 # SYNTHESIS
 start=$(date +%s)
@@ -37,7 +44,7 @@ netlist=$outdir/synth/$top.v
 # The kit's RVT cell models are read where they lie. Its register-file models
 # do not match the macro view's pins and behaviour, so ours stand in.
 {
-  echo "+define+NYK_LIFT=$lift"
+  [ -z "$lift" ] || echo "+define+NYK_LIFT=$lift"
   echo "+define+NYK_TB_NETLIST"
   echo "+incdir+$root/rtl"
   echo "$netlist"
@@ -62,7 +69,7 @@ netlist=$outdir/synth/$top.v
 status=0
 for case_name in $cases; do
   start=$(date +%s)
-  POPPY=${POPPY:-poppy} "$python" dv/scripts/run_top.py --simulator second --start x \
+  POPPY=${POPPY:-poppy} "$python" "$runner" --simulator second --start x \
     --rtl-list "$outdir/netlist_second.f" --no-checkers "$case_name" || status=1
   echo "$case_name took $(( $(date +%s) - start )) s"
 done

@@ -33,7 +33,9 @@ fi
 # Four states leave every register and memory of the design unknown until it
 # is written. The random start draws them once from their own seed and runs
 # that part in two states.
-options=(--timescale 1ns/1ps --seed "$seed" "-GLIFT=$lift")
+# A testbench without a size (the carrier-phase recovery's) takes --lift ""
+options=(--timescale 1ns/1ps --seed "$seed")
+[ -z "$lift" ] || options+=("-GLIFT=$lift")
 case "$start" in
   x) ;;
   random | random:*)

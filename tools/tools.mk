@@ -37,4 +37,4 @@ EQUIV_CMD = bash tools/eqcheck.sh $(1) $(2) $(3) $(4)
 # $(1) top module, $(2) file list, $(3) output folder, $(4) top-level cases:
 # synthesis, then each case on the netlist in Verilator and, from unknown
 # values, in the second simulator
-GATELEVEL_CMD = GATESYN=$(GATESYN) POPPY=$(POPPY) PYTHON=$(PYTHON) bash tools/gatelevel.sh $(1) $(2) $(3) "$(4)" $(SYNTH_UNITS)
+GATELEVEL_CMD = GATESYN=$(GATESYN) POPPY=$(POPPY) PYTHON=$(PYTHON) bash tools/gatelevel.sh $(1) $(2) $(3) "$(4)" $(PNR_KEEP)
