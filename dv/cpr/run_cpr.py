@@ -17,7 +17,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
 sys.path.insert(0, HERE)
 
 import cpr_targets  # noqa: E402
-from run_top import file_list  # noqa: E402
+from run_top import SECOND_SIM, file_list  # noqa: E402
 from regs_header import RegisterHeader  # noqa: E402
 
 BUILD_ROOT = os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build"))
@@ -30,7 +30,7 @@ COUNTERS = ["CANDIDATES", "ACQUISITIONS", "HEADERS_FOUND", "HEADERS_MISSED",
 
 
 # BUILD
-def source_lists(system, rtl_list, log):
+def source_lists(system, rtl_list, log, checkers=True, check_sources=True):
     """The design, checker and testbench file lists, or None when one is missing."""
     if system:
         lists = [rtl_list, os.path.join(ROOT, "rtl", "nyk_fec_z256.f")]
@@ -42,11 +42,15 @@ def source_lists(system, rtl_list, log):
         if not os.path.exists(item):
             log(f"missing file list {os.path.relpath(item, ROOT)}")
             return None
+        if not check_sources:
+            continue
         missing = [path for path in file_list(item) if not os.path.exists(path)]
         if missing:
             log("missing sources: " + ", ".join(os.path.relpath(p, ROOT) for p in missing))
             return None
-    if os.path.exists(CHECKER_LIST):
+    if not checkers:
+        log("note: building without the bound checkers")
+    elif os.path.exists(CHECKER_LIST):
         lists.append(CHECKER_LIST)
     else:
         log("note: no checker list for the block, building without bound checkers")
@@ -107,6 +111,27 @@ def build(system, rtl_list, build_root, log):
             handle.write(digest + "\n")
         log(f"built in {time.time() - start:.0f} s")
     return binary
+
+
+def second_command(system, rtl_list, seed, start, run_dir, log, checkers=True):
+    """Command line of the second simulator, which compiles and runs in one step.
+
+    The design starts from unknown values, or from values drawn by its own seed,
+    and the testbench adds its checks that every control output is known.
+    """
+    # A list for the second simulator may hold its options, and the simulator
+    # stops on a missing source itself.
+    lists = source_lists(system, rtl_list, log, checkers, check_sources=False)
+    if lists is None:
+        return None
+    top = "nyk_cpr_system_tb" if system else "nyk_cpr_tb"
+    command = ["bash", SECOND_SIM, "--top", top, "--design", "nyk_cpr", "--lift", "",
+               "--seed", str(seed),
+               "--start", start, "--define", "NYK_TB_UNKNOWN_START"]
+    for item in lists:
+        command += ["--list", os.path.relpath(item, ROOT)]
+    return command + ["--", f"+scenario={os.path.join(run_dir, 'scenario.txt')}",
+                      f"+out={run_dir}"]
 
 
 # SCENARIO
@@ -219,6 +244,13 @@ def main():
                         help="design file list (default rtl/nyk_cpr.f, or rtl/nyk_cpr_units.f "
                              "beside the codec for a system case)")
     parser.add_argument("--build-dir", default=BUILD_ROOT)
+    parser.add_argument("--simulator", choices=("verilator", "second"), default="verilator",
+                        help="second: the four-state simulator, through tools/")
+    parser.add_argument("--start", default="x",
+                        help="start state of the design in the second simulator: x, random "
+                             "or random:SEED")
+    parser.add_argument("--no-checkers", action="store_true",
+                        help="leave the bound checkers out (netlist runs)")
     parser.add_argument("--no-model", action="store_true",
                         help="leave out the comparison with the model (bring-up only, the "
                              "result is then never a pass)")
@@ -232,7 +264,14 @@ def main():
     default_list = "nyk_cpr_units.f" if system else "nyk_cpr.f"
     rtl_list = os.path.abspath(args.rtl_list or os.path.join(ROOT, "rtl", default_list))
     build_root = os.path.abspath(args.build_dir)
-    run_dir = os.path.join(build_root, "cpr", "runs", name)
+    second = args.simulator == "second"
+    # Runs of the second simulator on another design list keep their own folders.
+    run_name = name
+    if second and not rtl_list.startswith(os.path.join(ROOT, "rtl")):
+        run_name += "_" + os.path.splitext(os.path.basename(rtl_list))[0]
+    if second and args.start != "x":
+        run_name += "_random"
+    run_dir = os.path.join(build_root, "cpr", "runs_second" if second else "runs", run_name)
     if os.path.isdir(run_dir):
         shutil.rmtree(run_dir)
     os.makedirs(run_dir)
@@ -240,10 +279,18 @@ def main():
     def log(message):
         print(f"[{name}] {message}", flush=True)
 
-    binary = build(system, rtl_list, build_root, log)
-    if binary is None:
-        log("FAIL: no simulator binary")
-        return 1
+    if second:
+        command = second_command(system, rtl_list, case.get("seed", 1), args.start, run_dir, log,
+                                 not args.no_checkers)
+        if command is None:
+            log("FAIL: no file list")
+            return 1
+        log(f"second simulator, start state {args.start}")
+    else:
+        binary = build(system, rtl_list, build_root, log)
+        if binary is None:
+            log("FAIL: no simulator binary")
+            return 1
 
     registers = Registers()
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "code_table.py"),
@@ -256,16 +303,18 @@ def main():
     with open(os.path.join(run_dir, "cpr_case.json"), "w") as handle:
         json.dump(case, handle, indent=1)
 
-    command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}", f"+out={run_dir}",
-               f"+verilator+seed+{case.get('seed', 1)}", "+verilator+rand+reset+2"]
-    if COVERAGE:
+    if not second:
+        command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}",
+                   f"+out={run_dir}", f"+verilator+seed+{case.get('seed', 1)}",
+                   "+verilator+rand+reset+2"]
+    if COVERAGE and not second:
         os.makedirs(COVERAGE, exist_ok=True)
         command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, 'cpr_' + name + '.dat')}")
     start = time.time()
     with open(os.path.join(run_dir, "sim.log"), "w") as sim_log:
         try:
-            sim = subprocess.run(command, cwd=run_dir, stdout=sim_log, stderr=subprocess.STDOUT,
-                                 timeout=case.get("timeout", 300))
+            sim = subprocess.run(command, cwd=ROOT if second else run_dir, stdout=sim_log,
+                                 stderr=subprocess.STDOUT, timeout=case.get("timeout", 300))
             sim_code = sim.returncode
         except subprocess.TimeoutExpired:
             sim_code = 124

@@ -585,6 +585,16 @@ module nyk_cpr_tb;
     end
   end
 
+  // UNKNOWN START
+  // From unknown values the registered outputs are known only after the
+  // first edge of reset, so that edge is not checked.
+`ifdef NYK_TB_UNKNOWN_START
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+`else
+  bit clocked = 1'b1;
+`endif
+
   // LATENCY AND THROUGHPUT
   // m_sym_valid in cycle c is s_sym_valid of cycle c - 64 when rst was low
   // in every cycle from c - 64 to c, and an invalid beat is all zero.
@@ -593,7 +603,7 @@ module nyk_cpr_tb;
 
   always @(posedge clk) begin
     bit expected;
-    if (setup_done && !finished) begin
+    if (setup_done && !finished && clocked) begin
       if (rst) reset_age <= 0;
       else reset_age <= reset_age + 1;
       valid_history.push_back(s_sym_valid && !rst);
@@ -612,14 +622,14 @@ module nyk_cpr_tb;
 
   // PROTOCOL ASSERTIONS
   property p_ready_low_in_reset;
-    @(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready;
+    @(posedge clk) clocked && rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready;
   endproperty
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset)
   else fail("an AXI4-Lite ready is high while rst is high");
 
   property p_valid_low_in_reset;
-    @(posedge clk) rst |-> !m_sym_valid && !s_axil_bvalid && !s_axil_rvalid && !irq;
+    @(posedge clk) clocked && rst |-> !m_sym_valid && !s_axil_bvalid && !s_axil_rvalid && !irq;
   endproperty
   a_valid_low_in_reset :
   assert property (p_valid_low_in_reset)
@@ -633,6 +643,17 @@ module nyk_cpr_tb;
   a_no_unknown :
   assert property (p_no_unknown)
   else fail("unknown value on an output");
+
+`ifdef NYK_TB_UNKNOWN_START
+  property p_no_unknown_response;
+    @(posedge clk) setup_done && !rst |->
+        (!s_axil_rvalid || !$isunknown({s_axil_rdata, s_axil_rresp})) &&
+        (!s_axil_bvalid || !$isunknown(s_axil_bresp));
+  endproperty
+  a_no_unknown_response :
+  assert property (p_no_unknown_response)
+  else fail("unknown value on an AXI4-Lite response");
+`endif
 
   property p_bvalid_hold;
     @(posedge clk) disable iff (rst)
