@@ -13,7 +13,7 @@ CPR_LIST   ?= rtl/nyk_cpr.f
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr pnr pnr-cpr unit-paths top-paths equivalence gatelevel mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
 
 all: lint elab test
 
@@ -126,6 +126,12 @@ GATE_CASES ?= top_smoke_loopback top_reset
 
 gatelevel:
 	$(call GATELEVEL_CMD,$(TOP),rtl/nyk_fec_z32.f,$(BUILD_DIR)/gatelevel,$(GATE_CASES))
+
+# GATE-LEVEL RUN OF THE CARRIER-PHASE RECOVERY
+CPR_GATE_CASES ?= cpr_smoke
+
+gatelevel-cpr:
+	$(call GATELEVEL_CMD,$(CPR_TOP),$(CPR_LIST),$(BUILD_DIR)/gatelevel_cpr,$(CPR_GATE_CASES))
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
