@@ -110,3 +110,62 @@ Limits
   on the netlist within the 600 s limit of ``run_top.py``.
 * The bound checkers do not run on the netlist, so their properties are
   covered only by the trace checks at the ports and by the RTL runs.
+
+Carrier-phase recovery
+----------------------
+
+``make gatelevel-cpr`` runs the synthesized netlist of ``nyk_cpr`` through
+the block's own top-level testbench (``dv/cpr/tb``). It synthesizes
+``rtl/nyk_cpr.f`` with the script of ``make synth-cpr`` into
+``build/gatelevel_cpr/synth``, which gives the same netlist of 77,736 cells,
+21,174 of them registers and 12,658 um2, with the six units kept. Each case
+of ``CPR_GATE_CASES`` (``cpr_smoke`` by default) then runs through
+``dv/cpr/run_cpr.py --simulator second --start x --no-checkers`` on the
+netlist, the kit's cell models without delays and the testbench. The run is
+compared with the model by ``dv/scripts/cpr_check.py`` and checked against
+the case's targets, as on the RTL.
+
+With ``NYK_TB_UNKNOWN_START`` the block's testbench skips the first edge of
+reset, because every register is unknown before it. From the second edge on
+it asserts that the readies, the valids and ``irq`` are low in reset, that
+``m_sym_valid``, ``m_sym_user``, ``m_sym_data``, the readies, ``bvalid``,
+``rvalid`` and ``irq`` are known in every cycle after reset, and that the
+AXI4-Lite responses are known whenever their valid is high. The bound
+checkers are left out, for the reason given for the codec.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Result
+     - Run time (s)
+   * - ``cpr_smoke``
+     - 6,000
+     - pass, 5,926 valid beats, 42 reads and 2 writes compared with the model
+       with no mismatch, acquired from frame 1, no slip
+     - 4
+
+The whole target took 27 s: 23 for the synthesis on 2 threads and 4 for the
+case, compilation included. The six trace files of the run are identical to
+those of the RTL in the same simulator from unknown values and in Verilator.
+That comparison was made by hand with ``cmp``.
+
+Two copies of the netlist were changed by hand, and ``cpr_smoke`` failed on
+each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Failure
+   * - The ``bvalid`` register of ``nyk_cpr_csr`` made to hold its value,
+       as a register without reset would
+     - ``s_axil_bvalid`` unknown from the first cycle after reset
+   * - The ``AND2`` cell that gates ``m_sym_data[1]`` with the valid made an
+       ``OR2``
+     - an invalid beat carries data from the first cycle after reset
+
+Only ``cpr_smoke`` was run on the netlist. The other ``cpr_*`` cases,
+the system cases beside the codec and a random two-state start were not run,
+and the limits given for the codec apply to the block as well.

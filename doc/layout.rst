@@ -674,3 +674,258 @@ What is left out
 * DRC and LVS beyond the router's own check, IR drop, and power.
 * The register files have one Liberty corner, which is used at ``BC`` as
   well, so paths into and out of them are timed with slow macros there.
+
+Carrier-phase recovery
+----------------------
+
+Synthesis of the whole ``nyk_cpr`` gives 77,736 cells (``make synth-cpr``),
+above the 40,000 cells that we lay out as one block, so its six units are
+laid out one by one with ``make pnr-cpr``. That target runs ``make pnr`` with
+``PNR_UNITS`` set to the six units and ``PNR_LIST=rtl/nyk_cpr.f``, from the
+same ``syn/config.mk`` and ``syn/nyk_fec.sdc`` as the codec, into
+``build/pnr/UNIT``. The block holds two instances of ``nyk_cpr_bps``, one for
+each polarization, which share one layout. There are no register files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Registers after synthesis
+   * - ``nyk_cpr_nco``
+     - 4,434
+     - 734
+   * - ``nyk_cpr_bps``
+     - 26,964
+     - 6,366
+   * - ``nyk_cpr_phase``
+     - 677
+     - 147
+   * - ``nyk_cpr_rotate``
+     - 9,313
+     - 4,774
+   * - ``nyk_cpr_frame``
+     - 7,273
+     - 1,968
+   * - ``nyk_cpr_csr``
+     - 2,749
+     - 647
+
+Every unit passes ``syn/check_layout.py``. The figures are those of
+``make pnr-cpr`` on the RTL as merged before the frame tracker fix, with
+``nyk_cpr_rotate`` laid out a second time (below). Cells and area are
+counted as for the codec.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Cells
+     - Area (um2)
+     - Core (um2)
+     - Nets routed
+     - DRC
+     - Layout time
+   * - ``nyk_cpr_nco``
+     - +270.4
+     - +57.0
+     - +965.7
+     - +9.6
+     - 5,645
+     - 757
+     - 1,439
+     - 6,451 of 6,451
+     - 0
+     - 97 s
+   * - ``nyk_cpr_bps``
+     - +262.4
+     - +64.5
+     - +794.2
+     - +6.5
+     - 36,248
+     - 5,007
+     - 9,265
+     - 41,020 of 41,020
+     - 0
+     - 205 s
+   * - ``nyk_cpr_phase``
+     - +107.0
+     - +55.8
+     - +853.4
+     - +10.8
+     - 930
+     - 121
+     - 217
+     - 1,065 of 1,065
+     - 0
+     - 65 s
+   * - ``nyk_cpr_rotate``
+     - +357.6
+     - +68.2
+     - +801.7
+     - +8.7
+     - 22,308
+     - 3,034
+     - 4,241
+     - 23,115 of 23,115
+     - 0
+     - 121 s
+   * - ``nyk_cpr_frame``
+     - +535.2
+     - +61.5
+     - +918.9
+     - +7.5
+     - 10,018
+     - 1,378
+     - 2,482
+     - 10,543 of 10,543
+     - 0
+     - 103 s
+   * - ``nyk_cpr_csr``
+     - +263.0
+     - +50.2
+     - +753.1
+     - +9.2
+     - 3,702
+     - 465
+     - 838
+     - 3,829 of 3,829
+     - 0
+     - 85 s
+
+The six layouts hold 78,851 cells and 10,761 um2, and the block with its
+second ``nyk_cpr_bps`` 115,099 cells and 15,768 um2. Layout times are on
+2 cores of a shared machine. The whole ``make pnr-cpr`` took 12 minutes,
+synthesis of each unit included.
+
+The worst paths are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup path (WC)
+     - Worst hold path (BC)
+   * - ``nyk_cpr_nco``
+     - ``sine_odd_table.value[1]`` to ``g_slot[2].product_is_reg[17]``
+     - ``g_slot[2].product_ic_reg[9]`` to ``g_slot[2].symbol_reg[0]``
+   * - ``nyk_cpr_bps``
+     - ``level_reg[0]`` to ``g_phase[15].u_metric.clipped_reg[1][1]``
+     - ``u_window.window_sum[57]`` to ``u_argmin.node_sum_reg[10][1]``
+   * - ``nyk_cpr_phase``
+     - ``frequency_reg[0]`` to ``frequency_reg[14]``
+     - ``frequency_write_data[17]`` to ``frequency_reg[17]``
+   * - ``nyk_cpr_rotate``
+     - ``g_slot[3].product_xs_reg[1]`` to ``g_slot[3].symbol_reg[7]``
+     - ``rotated_valid_reg`` to ``lookahead.valid_reg[33]``
+   * - ``nyk_cpr_frame``
+     - ``threshold[1]`` to ``u_track.current_reg[1]``
+     - ``u_word.copy_fields_5_reg[101]`` to ``u_word.word_fields[31]``
+   * - ``nyk_cpr_csr``
+     - ``increment_reg[0]`` to ``g_counter[0].event_counter.snapshot_value[25]``
+     - ``g_counter[4].event_counter.snapshot_value[0]`` to itself
+
+Rotator hold repair
+~~~~~~~~~~~~~~~~~~~
+
+The rotator holds the symbols in two shift lines with no logic between their
+stages: ``delay_data_reg`` (22 stages of 72 bits, to the phase estimate) and
+the lookahead's ``data_reg`` (31 stages, to the frame tracker's fix). These
+are 4,774 registers out of 9,313 cells. As in the shift lines of
+``nyk_sync`` before its rings, every stage needs hold buffers at ``BC``. In
+the first run the repair after the clock tree found 4,377 failing end points
+and stopped at its limit of 2,127 buffers, and the repair after global
+routing stopped at 2,550. Hold then failed at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``nyk_cpr_rotate``
+     - First run
+     - Second run
+   * - Hold buffers after the clock tree
+     - 2,127 (the limit)
+     - 2,127 (the limit), then 10,236
+   * - Hold buffers after global routing
+     - 2,550 (the limit)
+     - 34
+   * - Setup / hold at ``WC`` (ps)
+     - +346.1 / -22.9
+     - +357.6 / +68.2
+   * - Setup / hold at ``BC`` (ps)
+     - +805.6 / -30.4
+     - +801.7 / +8.7
+   * - Worst hold path
+     - ``lookahead.data_reg[36][56]`` to ``lookahead.data_reg[37][56]``
+       (``BC``), ``phase_y[2]`` to ``angle_y_reg[2]`` (``WC``)
+     - ``rotated_valid_reg`` to ``lookahead.valid_reg[33]`` (``BC``)
+   * - Cells / area (um2)
+     - 14,588 / 2,391
+     - 22,308 / 3,034
+   * - Nets routed, DRC
+     - 15,395 of 15,395, 0
+     - 23,115 of 23,115, 0
+   * - Layout time
+     - 136 s
+     - 121 s
+
+For the second run ``syn/config.mk`` gives ``nyk_cpr_rotate`` a hook after
+the clock tree (``POST_CTS_TCL``, ``syn/hold_repair.tcl``) that repairs hold
+again with room for one buffer a cell and legalizes the placement. The RTL
+and the constraints did not change. The hold buffers take the unit from 14,588
+to 22,308 cells and fill its core to 72%, which still routes without a
+violation. Rings written in place, as in ``nyk_sync``, would save most of
+these buffers. That is a change of the RTL and was not made.
+
+``nyk_cpr_bps`` and ``nyk_cpr_frame`` also reach the buffer limit after the
+clock tree (5,825 and 1,560 buffers), and the repair after global routing
+closes them with 2,542 and 1,106 more.
+
+Equivalence of the units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make equivalence EQUIV_UNIT=UNIT EQUIV_LIST=rtl/nyk_cpr.f`` proves a
+routed unit of the block equal to its RTL, as for the codec. All six routed
+netlists above are equivalent (exit 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Time with synthesis
+   * - ``nyk_cpr_nco``
+     - equivalent
+     - 20 s
+   * - ``nyk_cpr_bps``
+     - equivalent
+     - 72 s
+   * - ``nyk_cpr_phase``
+     - equivalent
+     - 5 s
+   * - ``nyk_cpr_rotate``
+     - equivalent (second run)
+     - 17 s
+   * - ``nyk_cpr_frame``
+     - equivalent, with ``dont_care`` for the values that the RTL leaves
+       open (x in ``u_track.word`` and ``u_track.word_ok``)
+     - 18 s
+   * - ``nyk_cpr_csr``
+     - equivalent
+     - 7 s
+
+A copy of the routed ``nyk_cpr_phase`` with one ``AND2`` made an ``OR2`` is
+found not equivalent (exit 1).
+
+Not run for the block
+~~~~~~~~~~~~~~~~~~~~~
+
+* A flat layout of the whole ``nyk_cpr``, which is above the 40,000 cells of
+  one block.
+* The paths between the units. ``syn/check_unit_paths.py`` follows the nets
+  of ``rtl/nyk_fec.v`` only, so ``make unit-paths`` does not cover the block,
+  and each unit is timed against the port budgets alone.

@@ -410,3 +410,80 @@ What is left out
   the clock, setup 50 ps), which is used as it is at the slow corner.
 * The ``LIFT`` = 32 build is not part of ``make synth``.
 * Power, area after layout and routing congestion are not estimated here.
+
+Carrier-phase recovery
+----------------------
+
+``make synth-cpr`` synthesizes ``nyk_cpr`` (``rtl/nyk_cpr.f``) into
+``build/synth_cpr`` with the same script, libraries and constraints as the
+codec, and keeps its six units as modules of their own. The block meets
+600 MHz by the layout estimate, with 1 ps to spare over the whole design. Its
+latest path runs in ``nyk_cpr_rotate``, from ``lookup_y_reg[10]`` to
+``g_slot[1].product_xc_reg[17]``. The block has 77,736 cells, 21,174
+registers and 12,658 um2, and synthesis took 16 s of CPU time and 237 MB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst slack (ps)
+     - Worst path
+   * - ``nyk_cpr_nco``
+     - 4,397
+     - 734
+     - 658
+     - +10.1
+     - ``sine_odd_table.value[1]`` to ``g_slot[2].product_is_reg[17]``
+   * - ``nyk_cpr_bps`` (each of two)
+     - 26,750
+     - 6,452
+     - 4,219
+     - +23.4
+     - ``u_argmin.node_index_reg[1][1]`` to its port ``estimate[1]``
+   * - ``nyk_cpr_phase``
+     - 660
+     - 147
+     - 100
+     - +6.9
+     - ``frequency_reg[0]`` to ``frequency_reg[3]``
+   * - ``nyk_cpr_rotate``
+     - 9,347
+     - 4,774
+     - 1,922
+     - +1.1
+     - ``lookup_y_reg[10]`` to ``g_slot[1].product_xc_reg[17]``
+   * - ``nyk_cpr_frame``
+     - 7,073
+     - 1,968
+     - 1,150
+     - +62.5
+     - ``u_track.event_candidate`` to its port
+   * - ``nyk_cpr_csr``
+     - 2,759
+     - 647
+     - 389
+     - +2.6
+     - ``threshold_reg[2]`` to its port ``threshold[2]``
+   * - Top (``nyk_cpr``)
+     - 77,736
+     - 21,174
+     - 12,658
+     - +1
+     - in ``nyk_cpr_rotate``, as above
+
+The same run reports a worst slack of -202.9 ps and a total negative slack
+of -56,854 ps in ``results.txt`` and ``paths.txt``, on
+``lookup_x_reg[10]`` to ``g_slot[0].product_yc_reg[17]`` in the rotator.
+These figures time the netlist as written, with ideal clocks, wires by
+fan-out and no buffering, so they only rank paths, as for the codec. The
+figure that counts before layout is the estimate above, and it is positive.
+
+After layout every unit meets setup and hold at both corners
+(``make pnr-cpr``, ``doc/layout.rst``). The worst slacks over the six units
+are +107.0 ps for setup at ``WC`` and +753.1 ps at ``BC`` (``nyk_cpr_phase``
+and ``nyk_cpr_csr``), and +50.2 ps for hold at ``WC`` and +6.5 ps at ``BC``
+(``nyk_cpr_csr`` and ``nyk_cpr_bps``). There are no timing exceptions and the
+clock is not relaxed.
