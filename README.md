@@ -111,8 +111,10 @@ targets:
 | `make pnr` | synthesis and layout of each unit at LIFT = 32 on ASAP7 at the slow and fast corners, with a check of the reports (outside CI, about 10 minutes) |
 | `make unit-paths` | the paths between units from the unit layouts in `build/pnr`, both corners (outside CI, about 3 minutes) |
 | `make top-paths` | the same check on a layout of the whole top (`make pnr PNR_UNITS=nyk_fec`, outside CI, about 5 minutes) |
-| `make equivalence` | equivalence of one routed unit with its RTL (`EQUIV_UNIT`, default `nyk_out`, outside CI) |
+| `make pnr-cpr` | the same for the six units of the carrier-phase recovery (`doc/layout.rst`, outside CI, about 12 minutes) |
+| `make equivalence` | equivalence of one routed unit with its RTL (`EQUIV_UNIT`, default `nyk_out`, and `EQUIV_LIST=rtl/nyk_cpr.f` for a unit of the carrier-phase recovery, outside CI) |
 | `make gatelevel` | synthesis of the whole top at LIFT = 32 and top-level cases on the netlist in the second simulator from unknown values (outside CI, about 2 minutes) |
+| `make gatelevel-cpr` | synthesis of the carrier-phase recovery and `cpr_smoke` on its netlist in the second simulator from unknown values (`CPR_GATE_CASES`, outside CI, under a minute) |
 
 Python 3 with NumPy, Verilator 5, slang, SymbiYosys and the tools named in
 `tools/` are needed.
