@@ -166,6 +166,19 @@ each:
        ``OR2``
      - an invalid beat carries data from the first cycle after reset
 
-Only ``cpr_smoke`` was run on the netlist. The other ``cpr_*`` cases,
-the system cases beside the codec and a random two-state start were not run,
-and the limits given for the codec apply to the block as well.
+We also ran the other 22 cases of the block alone on the same netlist in the
+same way (``CPR_GATE_CASES``), in about a minute on three simulations at a
+time. All pass but ``cpr_regs_traffic`` and ``cpr_zero_sat``, which fail the
+model comparison on the ``CONTROL_WORDS_FAILED`` count, as they do on the
+RTL (``dv/tests/known_failures.txt``). Every trace file of every case is
+identical to that of the RTL in the same simulator from unknown values.
+Against the Verilator runs of the RTL, ``cpr_random_203`` and
+``cpr_regs_traffic`` differ: the testbench places some firmware accesses one
+cycle apart in the two simulators, and with them the cycle at which ``irq``
+rises. The model comparison gives the same result on both runs of each
+case, so this is a difference of the testbench between the simulators and
+not of the design.
+
+The four system cases, which run the block beside the codec, and a random
+two-state start were not run on the netlist, and the limits given for the
+codec apply to the block as well.
