@@ -117,13 +117,13 @@ Carrier-phase recovery
 ``make gatelevel-cpr`` runs the synthesized netlist of ``nyk_cpr`` through
 the block's own top-level testbench (``dv/cpr/tb``). It synthesizes
 ``rtl/nyk_cpr.f`` with the script of ``make synth-cpr`` into
-``build/gatelevel_cpr/synth``, which gives the same netlist of 77,736 cells,
-21,174 of them registers and 12,658 um2, with the six units kept. Each case
-of ``CPR_GATE_CASES`` (``cpr_smoke`` by default) then runs through
-``dv/cpr/run_cpr.py --simulator second --start x --no-checkers`` on the
-netlist, the kit's cell models without delays and the testbench. The run is
-compared with the model by ``dv/scripts/cpr_check.py`` and checked against
-the case's targets, as on the RTL.
+``build/gatelevel_cpr/synth`` and runs each case of ``CPR_GATE_CASES``
+(``cpr_smoke`` by default) through ``dv/cpr/run_cpr.py --simulator second
+--start x --no-checkers`` on the netlist, the kit's cell models without
+delays and the testbench. Every run is compared with the model by
+``dv/scripts/cpr_check.py`` and checked against the case's targets, as on
+the RTL. The netlist of the RTL with the frame tracker fix has 78,186 cells,
+21,202 of them registers, and 12,711 um2, with the six units kept.
 
 With ``NYK_TB_UNKNOWN_START`` the block's testbench skips the first edge of
 reset, because every register is unknown before it. From the second edge on
@@ -132,6 +132,12 @@ it asserts that the readies, the valids and ``irq`` are low in reset, that
 ``rvalid`` and ``irq`` are known in every cycle after reset, and that the
 AXI4-Lite responses are known whenever their valid is high. The bound
 checkers are left out, for the reason given for the codec.
+
+Results
+~~~~~~~
+
+``cpr_smoke`` passes on the netlist with every control output known after
+reset:
 
 .. list-table::
    :header-rows: 1
@@ -144,15 +150,29 @@ checkers are left out, for the reason given for the codec.
      - 6,000
      - pass, 5,926 valid beats, 42 reads and 2 writes compared with the model
        with no mismatch, acquired from frame 1, no slip
-     - 4
+     - 6
 
-The whole target took 27 s: 23 for the synthesis on 2 threads and 4 for the
-case, compilation included. The six trace files of the run are identical to
-those of the RTL in the same simulator from unknown values and in Verilator.
-That comparison was made by hand with ``cmp``.
+The target took 49 s on a loaded machine, 42 of them for the synthesis on
+2 threads. On the RTL before the fix it took 27 s and the case passed in the
+same way.
 
-Two copies of the netlist were changed by hand, and ``cpr_smoke`` failed on
-each:
+We also ran the other 22 cases of the block alone on the same netlist
+(``CPR_GATE_CASES``), which took 3 minutes in all, 4 to 13 s a case. All of
+them pass, ``cpr_regs_traffic`` and ``cpr_zero_sat`` included, which fail
+on the RTL before the fix. Every trace file of every case is identical to
+that of the RTL in the same simulator from unknown values, where all 23 pass
+with the bound checkers. That comparison was made by hand with ``cmp``.
+
+On the RTL before the fix the traces of the netlist and of the RTL were
+identical in the second simulator as well. Against the Verilator runs,
+``cpr_random_203`` and ``cpr_regs_traffic`` differed: the testbench places
+some firmware accesses one cycle apart in the two simulators, and with them
+the cycle at which ``irq`` rises. The model comparison gave the same result
+on both runs of each case, so this is a difference of the testbench between
+the simulators and not of the design.
+
+Three copies of the netlist were changed by hand, and ``cpr_smoke`` failed
+on each:
 
 .. list-table::
    :header-rows: 1
@@ -162,23 +182,16 @@ each:
    * - The ``bvalid`` register of ``nyk_cpr_csr`` made to hold its value,
        as a register without reset would
      - ``s_axil_bvalid`` unknown from the first cycle after reset
-   * - The ``AND2`` cell that gates ``m_sym_data[1]`` with the valid made an
-       ``OR2``
+   * - The ``AND2`` cell that drives ``m_sym_data[1]`` made an ``OR2``
      - an invalid beat carries data from the first cycle after reset
+   * - An ``AND2`` cell in the derotation of ``nyk_cpr_nco`` made an ``OR2``
+     - 1,669 output beats differ from the model, while the testbench's own
+       checks and the targets pass
 
-We also ran the other 22 cases of the block alone on the same netlist in the
-same way (``CPR_GATE_CASES``), in about a minute on three simulations at a
-time. All pass but ``cpr_regs_traffic`` and ``cpr_zero_sat``, which fail the
-model comparison on the ``CONTROL_WORDS_FAILED`` count, as they do on the
-RTL (``dv/tests/known_failures.txt``). Every trace file of every case is
-identical to that of the RTL in the same simulator from unknown values.
-Against the Verilator runs of the RTL, ``cpr_random_203`` and
-``cpr_regs_traffic`` differ: the testbench places some firmware accesses one
-cycle apart in the two simulators, and with them the cycle at which ``irq``
-rises. The model comparison gives the same result on both runs of each
-case, so this is a difference of the testbench between the simulators and
-not of the design.
+Limits
+~~~~~~
 
-The four system cases, which run the block beside the codec, and a random
-two-state start were not run on the netlist, and the limits given for the
-codec apply to the block as well.
+* The four system cases, which run the block beside the codec, were not run
+  on the netlist.
+* No run starts from random two-state values.
+* The limits given for the codec apply to the block as well.

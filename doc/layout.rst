@@ -678,7 +678,7 @@ What is left out
 Carrier-phase recovery
 ----------------------
 
-Synthesis of the whole ``nyk_cpr`` gives 77,736 cells (``make synth-cpr``),
+Synthesis of the whole ``nyk_cpr`` gives 78,186 cells (``make synth-cpr``),
 above the 40,000 cells that we lay out as one block, so its six units are
 laid out one by one with ``make pnr-cpr``. That target runs ``make pnr`` with
 ``PNR_UNITS`` set to the six units and ``PNR_LIST=rtl/nyk_cpr.f``, from the
@@ -705,15 +705,17 @@ each polarization, which share one layout. There are no register files.
      - 9,313
      - 4,774
    * - ``nyk_cpr_frame``
-     - 7,273
-     - 1,968
+     - 7,708
+     - 1,996
    * - ``nyk_cpr_csr``
      - 2,749
      - 647
 
-Every unit passes ``syn/check_layout.py``. The figures are those of
-``make pnr-cpr`` on the RTL as merged before the frame tracker fix, with
-``nyk_cpr_rotate`` laid out a second time (below). Cells and area are
+Results
+~~~~~~~
+
+Every unit passes ``syn/check_layout.py``. These are the figures of
+``make pnr-cpr`` on the RTL with the frame tracker fix. Cells and area are
 counted as for the codec.
 
 .. list-table::
@@ -740,7 +742,7 @@ counted as for the codec.
      - 1,439
      - 6,451 of 6,451
      - 0
-     - 97 s
+     - 133 s
    * - ``nyk_cpr_bps``
      - +262.4
      - +64.5
@@ -751,7 +753,7 @@ counted as for the codec.
      - 9,265
      - 41,020 of 41,020
      - 0
-     - 205 s
+     - 262 s
    * - ``nyk_cpr_phase``
      - +107.0
      - +55.8
@@ -762,7 +764,7 @@ counted as for the codec.
      - 217
      - 1,065 of 1,065
      - 0
-     - 65 s
+     - 61 s
    * - ``nyk_cpr_rotate``
      - +357.6
      - +68.2
@@ -773,18 +775,18 @@ counted as for the codec.
      - 4,241
      - 23,115 of 23,115
      - 0
-     - 121 s
+     - 86 s
    * - ``nyk_cpr_frame``
-     - +535.2
-     - +61.5
-     - +918.9
-     - +7.5
-     - 10,018
-     - 1,378
-     - 2,482
-     - 10,543 of 10,543
+     - +450.1
+     - +73.5
+     - +894.9
+     - +8.3
+     - 11,344
+     - 1,507
+     - 2,612
+     - 11,869 of 11,869
      - 0
-     - 103 s
+     - 72 s
    * - ``nyk_cpr_csr``
      - +263.0
      - +50.2
@@ -795,14 +797,14 @@ counted as for the codec.
      - 838
      - 3,829 of 3,829
      - 0
-     - 85 s
+     - 67 s
 
-The six layouts hold 78,851 cells and 10,761 um2, and the block with its
-second ``nyk_cpr_bps`` 115,099 cells and 15,768 um2. Layout times are on
-2 cores of a shared machine. The whole ``make pnr-cpr`` took 12 minutes,
-synthesis of each unit included.
-
-The worst paths are:
+The six layouts hold 80,177 cells and 10,890 um2, and the block with its
+second ``nyk_cpr_bps`` 116,425 cells and 15,897 um2. Layout times are on
+2 cores of a shared and loaded machine. The whole ``make pnr-cpr`` took
+12 minutes, synthesis of each unit included. The worst setup slack is
++107.0 ps at ``WC`` (``nyk_cpr_phase``) and the worst hold slack +6.5 ps at
+``BC`` (``nyk_cpr_bps``).
 
 .. list-table::
    :header-rows: 1
@@ -823,19 +825,25 @@ The worst paths are:
      - ``g_slot[3].product_xs_reg[1]`` to ``g_slot[3].symbol_reg[7]``
      - ``rotated_valid_reg`` to ``lookahead.valid_reg[33]``
    * - ``nyk_cpr_frame``
-     - ``threshold[1]`` to ``u_track.current_reg[1]``
-     - ``u_word.copy_fields_5_reg[101]`` to ``u_word.word_fields[31]``
+     - ``threshold[1]`` to ``u_track.position_reg[8]``
+     - ``u_match.soft_history_reg[399]`` to itself
    * - ``nyk_cpr_csr``
      - ``increment_reg[0]`` to ``g_counter[0].event_counter.snapshot_value[25]``
      - ``g_counter[4].event_counter.snapshot_value[0]`` to itself
+
+The first ``make pnr-cpr``, on the RTL before the frame tracker fix, gave the
+same figures for the five other units, because their netlists did not
+change. Its ``nyk_cpr_frame`` had 7,273 cells after synthesis and passed
+with setup +535.2 / +918.9 ps and hold +61.5 / +7.5 ps (``WC`` / ``BC``),
+10,018 cells, 1,378 um2 and 10,543 nets routed with no violation.
 
 Rotator hold repair
 ~~~~~~~~~~~~~~~~~~~
 
 The rotator holds the symbols in two shift lines with no logic between their
 stages: ``delay_data_reg`` (22 stages of 72 bits, to the phase estimate) and
-the lookahead's ``data_reg`` (31 stages, to the frame tracker's fix). These
-are 4,774 registers out of 9,313 cells. As in the shift lines of
+the lookahead's ``data_reg`` (31 stages of 64 bits, to the frame tracker's
+fix). These are most of its 4,774 registers. As in the shift lines of
 ``nyk_sync`` before its rings, every stage needs hold buffers at ``BC``. In
 the first run the repair after the clock tree found 4,377 failing end points
 and stopped at its limit of 2,127 buffers, and the repair after global
@@ -876,21 +884,23 @@ routing stopped at 2,550. Hold then failed at both corners:
 For the second run ``syn/config.mk`` gives ``nyk_cpr_rotate`` a hook after
 the clock tree (``POST_CTS_TCL``, ``syn/hold_repair.tcl``) that repairs hold
 again with room for one buffer a cell and legalizes the placement. The RTL
-and the constraints did not change. The hold buffers take the unit from 14,588
-to 22,308 cells and fill its core to 72%, which still routes without a
-violation. Rings written in place, as in ``nyk_sync``, would save most of
-these buffers. That is a change of the RTL and was not made.
+and the constraints did not change. The hold buffers take the unit from
+14,588 to 22,308 cells and fill its core to 72%, which still routes without
+a violation. The results above come from a third run with the same
+settings, with the same figures in 86 s. Rings written in place, as in
+``nyk_sync``, would save most of these buffers. That is a change of the RTL
+and was not made.
 
 ``nyk_cpr_bps`` and ``nyk_cpr_frame`` also reach the buffer limit after the
-clock tree (5,825 and 1,560 buffers), and the repair after global routing
-closes them with 2,542 and 1,106 more.
+clock tree (5,825 and 1,679 buffers), and the repair after global routing
+closes them with 2,542 and 1,830 more.
 
 Equivalence of the units
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make equivalence EQUIV_UNIT=UNIT EQUIV_LIST=rtl/nyk_cpr.f`` proves a
 routed unit of the block equal to its RTL, as for the codec. All six routed
-netlists above are equivalent (exit 0):
+netlists of the results above are equivalent (exit 0):
 
 .. list-table::
    :header-rows: 1
@@ -900,26 +910,29 @@ netlists above are equivalent (exit 0):
      - Time with synthesis
    * - ``nyk_cpr_nco``
      - equivalent
-     - 20 s
+     - 11 s
    * - ``nyk_cpr_bps``
      - equivalent
-     - 72 s
+     - 37 s
    * - ``nyk_cpr_phase``
      - equivalent
-     - 5 s
+     - 3 s
    * - ``nyk_cpr_rotate``
-     - equivalent (second run)
-     - 17 s
+     - equivalent
+     - 12 s
    * - ``nyk_cpr_frame``
-     - equivalent, with ``dont_care`` for the values that the RTL leaves
-       open (x in ``u_track.word`` and ``u_track.word_ok``)
-     - 18 s
+     - equivalent
+     - 9 s
    * - ``nyk_cpr_csr``
      - equivalent
-     - 7 s
+     - 3 s
 
-A copy of the routed ``nyk_cpr_phase`` with one ``AND2`` made an ``OR2`` is
-found not equivalent (exit 1).
+The routed netlists of the first run were equivalent as well. Its
+``nyk_cpr_frame`` was proved with ``dont_care``, because the RTL before the
+fix left x values in ``u_track.word`` and ``u_track.word_ok``.
+After the fix no unit leaves a value open. A copy of the routed
+``nyk_cpr_phase`` with one ``AND2`` made an ``OR2`` is found not equivalent
+(exit 1).
 
 Not run for the block
 ~~~~~~~~~~~~~~~~~~~~~

@@ -417,10 +417,11 @@ Carrier-phase recovery
 ``make synth-cpr`` synthesizes ``nyk_cpr`` (``rtl/nyk_cpr.f``) into
 ``build/synth_cpr`` with the same script, libraries and constraints as the
 codec, and keeps its six units as modules of their own. The block meets
-600 MHz by the layout estimate, with 1 ps to spare over the whole design. Its
-latest path runs in ``nyk_cpr_rotate``, from ``lookup_y_reg[10]`` to
-``g_slot[1].product_xc_reg[17]``. The block has 77,736 cells, 21,174
-registers and 12,658 um2, and synthesis took 16 s of CPU time and 237 MB.
+600 MHz by the layout estimate, with 1 ps to spare over the whole design.
+Its latest path runs in ``nyk_cpr_rotate``, from ``lookup_y_reg[10]``
+through the rotation table product to ``g_slot[1].product_xc_reg[17]``.
+These are the figures of the RTL with the frame tracker fix. Synthesis took
+23 s and 17 s of CPU time, in 222 MB.
 
 .. list-table::
    :header-rows: 1
@@ -456,34 +457,37 @@ registers and 12,658 um2, and synthesis took 16 s of CPU time and 237 MB.
      - +1.1
      - ``lookup_y_reg[10]`` to ``g_slot[1].product_xc_reg[17]``
    * - ``nyk_cpr_frame``
-     - 7,073
-     - 1,968
-     - 1,150
-     - +62.5
-     - ``u_track.event_candidate`` to its port
+     - 7,528
+     - 1,996
+     - 1,203
+     - +64.3
+     - ``u_track.event_found`` to its port
    * - ``nyk_cpr_csr``
-     - 2,759
+     - 2,754
      - 647
      - 389
-     - +2.6
-     - ``threshold_reg[2]`` to its port ``threshold[2]``
+     - +3.4
+     - ``threshold_reg[1]`` to its port ``threshold[1]``
    * - Top (``nyk_cpr``)
-     - 77,736
-     - 21,174
-     - 12,658
+     - 78,186
+     - 21,202
+     - 12,711
      - +1
      - in ``nyk_cpr_rotate``, as above
 
-The same run reports a worst slack of -202.9 ps and a total negative slack
-of -56,854 ps in ``results.txt`` and ``paths.txt``, on
+The first run, on the RTL before the frame tracker fix, gave 77,736 cells,
+21,174 registers and 12,658 um2, and met the clock by the same 1 ps on the
+same path. The fix added 455 cells and 28 registers to ``nyk_cpr_frame``.
+
+Both runs also report a worst slack of about -203 ps and a total negative
+slack of about -56,900 ps in ``results.txt`` and ``paths.txt``, on
 ``lookup_x_reg[10]`` to ``g_slot[0].product_yc_reg[17]`` in the rotator.
 These figures time the netlist as written, with ideal clocks, wires by
 fan-out and no buffering, so they only rank paths, as for the codec. The
-figure that counts before layout is the estimate above, and it is positive.
+figure that counts before layout is the estimate above, which is positive.
 
 After layout every unit meets setup and hold at both corners
-(``make pnr-cpr``, ``doc/layout.rst``). The worst slacks over the six units
-are +107.0 ps for setup at ``WC`` and +753.1 ps at ``BC`` (``nyk_cpr_phase``
-and ``nyk_cpr_csr``), and +50.2 ps for hold at ``WC`` and +6.5 ps at ``BC``
-(``nyk_cpr_csr`` and ``nyk_cpr_bps``). There are no timing exceptions and the
-clock is not relaxed.
+(``make pnr-cpr``, ``doc/layout.rst``). Over the six units the worst setup
+slack is +107.0 ps at ``WC`` and +753.1 ps at ``BC``, and the worst hold
+slack +50.2 ps at ``WC`` and +6.5 ps at ``BC``. There are no timing
+exceptions and the clock is not relaxed.
