@@ -134,7 +134,13 @@ named:
 | False corrections at 10 dB, 200 kHz | none in 10^5 frames | none in 104,400 frames (floating-point model, 49,440 true corrections), none in 2,000 frames of the bit-exact model | `make accuracy` |
 | False acquisition of a frame-less stream at T = 6 | never | 257 candidates, none confirmed | `make accuracy`, `cpr_cr04_frameless` |
 | Acquisition | both polarizations right from the first header with a valid word, acquired flag at the confirming header | every rotation pair, in data and fill frames, right from the first header | `make test` (`cpr_acquire_rotations`) |
-| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | +1 ps (77,736 cells, 21,174 registers, 12,658 um2) | `make synth-cpr` |
+| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | +1 ps (78,186 cells, 21,202 registers, 12,711 um2) | `make synth-cpr` |
+| Worst setup slack after layout, six units, slow / fast corner | at least 0 ps | +107.0 ps (`nyk_cpr_phase`) / +753.1 ps (`nyk_cpr_csr`) | `make pnr-cpr` |
+| Worst hold slack after layout, six units, slow / fast corner | at least 0 ps | +50.2 ps (`nyk_cpr_csr`) / +6.5 ps (`nyk_cpr_bps`) | `make pnr-cpr` |
+| Routing after layout | every net routed, no router DRC violation | every net routed and no violation in all six units | `make pnr-cpr` |
+| Cells and area after layout | none set | 80,177 cells, 10,890 um2 over six units, 116,425 cells and 15,897 um2 with the second `nyk_cpr_bps` | `make pnr-cpr` |
+| Routed units equal to their RTL | every unit | all six units | `make equivalence EQUIV_LIST=rtl/nyk_cpr.f` |
+| Synthesized netlist in top-level cases, started from unknown values | every check passes and every control output is known after reset | all 23 cases of the block alone pass on the 78,186-cell netlist, with traces identical to the RTL's in the same simulator | `make gatelevel-cpr` (`cpr_smoke` by default, the others through `CPR_GATE_CASES`) |
 
 ## Layout
 
@@ -278,4 +284,6 @@ between units.
 | Carrier-phase recovery: spontaneous slips | At Es/N0 = 12.7 dB (BER 2e-2) the top-level cases see a slip in roughly one frame in three to ten, and at 10 dB in about half the frames. Each is corrected at the next header and costs that one frame through the codec (`cpr_cr01_slip_ber`, `cpr_slip_ber`). |
 | Carrier-phase recovery: level headroom | At the reset LEVEL of 32 the constellation's corners turned by up to 45 degrees reach 136 and clip in the 8-bit input, which costs 0.19 to 0.35 dB against floating point, so the fixed-point figure is taken at A = 24. The equalizer's gain control should hold A near 24. |
 | Carrier-phase recovery: accuracy coverage | The false-correction run covers 10^5 frames with the floating-point model and 2,000 with the bit-exact one, which is too slow for more. The penalty runs cover offsets of 0 and +-5 MHz at rate 8, without level errors, steps or gaps. |
+| Carrier-phase recovery: rotator hold buffers | The rotator's two shift lines (22 and 31 stages) need more hold buffers at the fast corner than the flow's limit allows, so its layout repairs hold again with a larger limit (`syn/hold_repair.tcl`). That takes it from 14,588 to 22,308 cells and fills its core to 72%. Rings written in place, as in `nyk_sync`, would save most of them. |
+| Carrier-phase recovery: paths between units | Each unit is laid out against the port budgets alone. No check adds the two halves of the paths between its units, and the block is not laid out whole. |
 | Carrier-phase recovery: synthesis margin | The block meets 600 MHz by 1 ps in the layout estimate of `make synth-cpr`. Before repair, with ideal clocks, the paths from the rotation tables into the multipliers of `nyk_cpr_rotate` and `nyk_cpr_bps` are up to 203 ps short. |
