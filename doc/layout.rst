@@ -927,10 +927,10 @@ netlists of the results above are equivalent (exit 0):
      - equivalent
      - 3 s
 
-The routed netlists of the first run were equivalent as well. Its
-``nyk_cpr_frame`` was proved with ``dont_care``, because the RTL before the
-fix left x values in ``u_track.word`` and ``u_track.word_ok``.
-After the fix no unit leaves a value open. A copy of the routed
+The routed netlists of the first run were equivalent as well. The RTL of
+``nyk_cpr_frame`` before the fix left x values in ``u_track.word`` and
+``u_track.word_ok``, where the netlist was allowed any value, as for the
+codec's units with open values. After the fix no unit leaves a value open. A copy of the routed
 ``nyk_cpr_phase`` with one ``AND2`` made an ``OR2`` is found not equivalent
 (exit 1).
 
