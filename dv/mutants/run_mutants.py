@@ -5,6 +5,7 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -77,14 +78,22 @@ def run_one(row, command, timeout):
                           shell=True, cwd=target, capture_output=True, text=True)
     if lint.returncode != 0:
         return row["id"], "no-build", lint.stderr[-400:]
+    # Build in the copy, because a build folder named by the caller would be shared by every mutant.
+    env = dict(os.environ, NYK_BUILD_DIR=os.path.join(target, "build"), TMPDIR="/tmp")
+    # Stop the whole process group on a time-out, so that no simulation is left running.
+    process = subprocess.Popen(command, shell=True, cwd=target, stdout=subprocess.PIPE,
+                               stderr=subprocess.PIPE, text=True, env=env, start_new_session=True)
     try:
-        result = subprocess.run(command, shell=True, cwd=target, capture_output=True, text=True,
-                                timeout=timeout)
+        stdout, stderr = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return row["id"], "timeout", ""
-    if result.returncode == 0:
+    output = stdout + stderr
+    with open(os.path.join(target, "mutant.log"), "w") as handle:
+        handle.write(output)
+    if process.returncode == 0:
         return row["id"], "survived", ""
-    output = result.stdout + result.stderr
     if "BUILD FAILED" in output or "%Error" in output and "Exiting due to" in output:
         return row["id"], "no-build", output[-400:]
     return row["id"], "killed", ""
