@@ -71,13 +71,27 @@ def run_one(row, command, timeout):
         handle.writelines(lines)
 
     if row["unit"].startswith("nyk_cpr_"):
-        build = "--top-module nyk_cpr -f rtl/nyk_cpr.f"
+        top, file_list = "nyk_cpr", "rtl/nyk_cpr.f"
     else:
-        build = "--top-module nyk_fec -f rtl/nyk_fec_z32.f"
-    lint = subprocess.run("verilator --lint-only -Wno-fatal " + build,
+        top, file_list = "nyk_fec", "rtl/nyk_fec_z32.f"
+    lint = subprocess.run(f"verilator --lint-only -Wno-fatal --top-module {top} -f {file_list}",
                           shell=True, cwd=target, capture_output=True, text=True)
     if lint.returncode != 0:
         return row["id"], "no-build", lint.stderr[-400:]
+
+    # Elaborate as synthesis does. A loop that never ends or a select outside
+    # its vector passes the simulator's lint but fails here, and its
+    # simulation can run out of memory instead of failing a check.
+    try:
+        elaboration = subprocess.run(["yosys", "-p", f"read_slang --top {top} -f {file_list}"],
+                                     cwd=target, capture_output=True, text=True, timeout=300)
+    except subprocess.TimeoutExpired:
+        return row["id"], "no-build", "elaboration did not finish"
+    if elaboration.returncode != 0:
+        errors = [line for line in (elaboration.stdout + elaboration.stderr).splitlines()
+                  if "error" in line.lower()]
+        return row["id"], "no-build", "\n".join(errors)[-400:]
+
     # Build in the copy, because a build folder named by the caller would be shared by every mutant.
     env = dict(os.environ, NYK_BUILD_DIR=os.path.join(target, "build"), TMPDIR="/tmp")
     # Stop the whole process group on a time-out, so that no simulation is left running.
