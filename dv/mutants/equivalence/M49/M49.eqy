@@ -1,10 +1,10 @@
 [gold]
-read_slang -I rtl_gold rtl_gold/nyk_cpr_frame_match.v --top nyk_cpr_frame_match
+read_verilog -I rtl_gold rtl_gold/nyk_cpr_frame_match.v
 prep -top nyk_cpr_frame_match
 memory_map
 
 [gate]
-read_slang -I rtl_gate rtl_gate/nyk_cpr_frame_match.v --top nyk_cpr_frame_match_mutant
+read_verilog -I rtl_gate rtl_gate/nyk_cpr_frame_match.v
 prep -top nyk_cpr_frame_match_mutant
 memory_map
 rename nyk_cpr_frame_match_mutant nyk_cpr_frame_match

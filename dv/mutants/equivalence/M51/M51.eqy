@@ -1,10 +1,10 @@
 [gold]
-read_slang -I rtl_gold rtl_gold/nyk_cpr_bps_metric.v --top nyk_cpr_bps_metric
+read_verilog -I rtl_gold rtl_gold/nyk_cpr_bps_metric.v
 prep -top nyk_cpr_bps_metric
 memory_map
 
 [gate]
-read_slang -I rtl_gate rtl_gate/nyk_cpr_bps_metric.v --top nyk_cpr_bps_metric_mutant
+read_verilog -I rtl_gate rtl_gate/nyk_cpr_bps_metric.v
 prep -top nyk_cpr_bps_metric_mutant
 memory_map
 rename nyk_cpr_bps_metric_mutant nyk_cpr_bps_metric
