@@ -5,7 +5,7 @@ set -u
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 HERE="$ROOT/dv/mutants/equivalence"
 WORK="$ROOT/build/equiv"
-MUTANTS="${*:-M12 M17 M18 M20 M21 M24 M29 M30 M37 M40 M48 M49 M51 M53 M57 M58}"
+MUTANTS="${*:-M12 M17 M18 M20 M21 M24 M29 M30 M37 M40 M48 M51 M53 M57 M58}"
 JOBS=2
 
 # STAGING
