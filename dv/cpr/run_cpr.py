@@ -292,6 +292,13 @@ def main():
         log(f"model comparison {'passed' if check.returncode == 0 else 'FAILED'}")
         results.append(check.returncode == 0)
 
+    if COVERAGE:
+        cover = subprocess.run([sys.executable, os.path.join(HERE, "cpr_cover.py"), run_dir,
+                                "--out", os.path.join(COVERAGE, f"cpr_{name}.cover.json")],
+                               cwd=ROOT)
+        log(f"cover points {'counted' if cover.returncode == 0 else 'NOT counted'}")
+        results.append(cover.returncode == 0)
+
     if sim_ok:
         failures = cpr_targets.check_run(run_dir, case, log)
         log(f"target checks {'passed' if not failures else 'FAILED'}")

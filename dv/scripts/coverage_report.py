@@ -8,8 +8,14 @@ import re
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-GENERATED = ("rtl/nyk_code_table.v", "rtl/nyk_est_table.v", "rtl/nyk_enc_fill_table.v")
+GENERATED = ("rtl/nyk_code_table.v", "rtl/nyk_est_table.v", "rtl/nyk_enc_fill_table.v",
+             "rtl/nyk_cpr_sine_table.v")
 TARGET = 90.0
+BLOCKS = ("codec", "cpr")
+
+
+def block_of(source):
+    return "cpr" if os.path.basename(source).startswith("nyk_cpr") else "codec"
 
 
 def parse_point(text):
@@ -87,6 +93,32 @@ def read_cover_points(path):
     return rows
 
 
+def read_run_cover_points(path):
+    """Cover points counted over the suite: 'key minimum description'."""
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 2)
+            if len(parts) < 3 or not parts[1].isdigit():
+                raise SystemExit(f"FAIL: cover point line {number} needs 'key minimum text'")
+            rows.append((parts[0], int(parts[1]), parts[2]))
+    return rows
+
+
+def read_run_counts(folder):
+    """Cover counts of the runs written beside the coverage data, summed."""
+    totals = {}
+    files = sorted(glob.glob(os.path.join(folder, "*.cover.json")))
+    for path in files:
+        with open(path) as handle:
+            for key, value in json.load(handle).items():
+                totals[key] = totals.get(key, 0) + value
+    return totals, len(files)
+
+
 def summary_value(summary, key):
     value = summary.get(key, 0)
     if isinstance(value, list):
@@ -103,6 +135,8 @@ def main():
                                                              "exclusions.txt"))
     parser.add_argument("--cover-points", default=os.path.join(ROOT, "dv", "coverage",
                                                                "cover_points.txt"))
+    parser.add_argument("--cpr-cover-points", default=os.path.join(ROOT, "dv", "coverage",
+                                                                   "cpr_cover_points.txt"))
     parser.add_argument("--report", default=os.path.join(ROOT, "build", "coverage"))
     args = parser.parse_args()
 
@@ -130,16 +164,17 @@ def main():
         failures.append("no RTL coverage points in the data")
 
     rows = []
-    grand = {"line": [0, 0], "branch": [0, 0]}
-    for source in sorted(per_file):
+    grand = {block: {"line": [0, 0], "branch": [0, 0]} for block in BLOCKS}
+    for source in sorted(per_file, key=lambda name: (block_of(name), name)):
         totals = per_file[source]
-        for kind in grand:
-            grand[kind][0] += totals[kind][0]
-            grand[kind][1] += totals[kind][1]
+        for kind in ("line", "branch"):
+            grand[block_of(source)][kind][0] += totals[kind][0]
+            grand[block_of(source)][kind][1] += totals[kind][1]
         rows.append(f"{source:32s} lines {totals['line'][0]:5d}/{totals['line'][1]:<5d} "
                     f"branches {totals['branch'][0]:5d}/{totals['branch'][1]:<5d}")
-    figures = {kind: (100.0 * hit / total if total else 0.0)
-               for kind, (hit, total) in grand.items()}
+    figures = {block: {kind: (100.0 * hit / total if total else 0.0)
+                       for kind, (hit, total) in grand[block].items()}
+               for block in BLOCKS}
 
     # TEST PLAN COVER POINTS
     cover_rows = []
@@ -158,6 +193,18 @@ def main():
                             f"at least {minimum} needed")
         cover_rows.append(f"{status:6s} {text} ({test}: {key} = {value})")
 
+    # CARRIER-PHASE RECOVERY COVER POINTS, over every run of the suite
+    counts, summaries = read_run_counts(args.data)
+    if not summaries:
+        failures.append("no cover counts of the carrier-phase recovery runs")
+    for key, minimum, text in read_run_cover_points(args.cpr_cover_points):
+        value = counts.get(key, 0)
+        status = "hit" if value >= minimum else "MISSED"
+        if value < minimum:
+            failures.append(f"cover point '{text}': {key} is {value} over {summaries} runs, "
+                            f"at least {minimum} needed")
+        cover_rows.append(f"{status:6s} {text} ({key} = {value})")
+
     # CHECKER COVER PROPERTIES
     user_hit = {}
     for (source, line, _, kind, _, _), count in points.items():
@@ -173,9 +220,13 @@ def main():
     for source, line in unused:
         failures.append(f"exclusion {source}:{line} matches no coverage point")
 
-    for kind in ("line", "branch"):
-        if figures[kind] < TARGET:
-            failures.append(f"{kind} coverage {figures[kind]:.1f}% is below {TARGET:.0f}%")
+    for block in BLOCKS:
+        if not grand[block]["line"][1]:
+            failures.append(f"no {block} RTL in the data")
+        for kind in ("line", "branch"):
+            if figures[block][kind] < TARGET:
+                failures.append(f"{block} {kind} coverage {figures[block][kind]:.1f}% is below "
+                                f"{TARGET:.0f}%")
 
     os.makedirs(args.report, exist_ok=True)
     with open(os.path.join(args.report, "report.txt"), "w") as handle:
@@ -186,8 +237,11 @@ def main():
     print("\n".join(rows))
     print("\n".join(cover_rows))
     print(f"runs merged: {runs}, exclusions applied: {len(used_exclusions)}")
-    print(f"line coverage {figures['line']:.1f}% ({grand['line'][0]}/{grand['line'][1]}), "
-          f"branch coverage {figures['branch']:.1f}% ({grand['branch'][0]}/{grand['branch'][1]})")
+    for block in BLOCKS:
+        lines = grand[block]["line"]
+        branches = grand[block]["branch"]
+        print(f"{block}: line coverage {figures[block]['line']:.1f}% ({lines[0]}/{lines[1]}), "
+              f"branch coverage {figures[block]['branch']:.1f}% ({branches[0]}/{branches[1]})")
     for failure in failures:
         print("FAIL: " + failure)
     return 1 if failures else 0
