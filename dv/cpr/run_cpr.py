@@ -56,6 +56,9 @@ def source_lists(system, rtl_list, log):
 
 def build(system, rtl_list, build_root, log):
     """Compile once per source hash and reuse the binary while nothing changed."""
+    # The system bench keeps the build of the test suite even under coverage, because a
+    # coverage build of the codec at full size takes many minutes and counts nothing new.
+    coverage = COVERAGE and not system
     lists = source_lists(system, rtl_list, log)
     if lists is None:
         return None
@@ -65,7 +68,7 @@ def build(system, rtl_list, build_root, log):
                "--x-assign", "unique", "--x-initial", "unique",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--top-module", top]
-    if COVERAGE:
+    if coverage:
         command += ["--coverage-line", "--coverage-user"]
     for item in lists:
         command += ["-f", os.path.relpath(item, ROOT)]
@@ -81,7 +84,7 @@ def build(system, rtl_list, build_root, log):
     folder = "system" if system else "block"
     if not os.path.abspath(rtl_list).startswith(os.path.join(ROOT, "rtl")):
         folder += "_" + os.path.splitext(os.path.basename(rtl_list))[0]
-    if COVERAGE:
+    if coverage:
         folder += "_cov"
     folder = os.path.join(build_root, "cpr", folder)
     os.makedirs(folder, exist_ok=True)
@@ -258,7 +261,9 @@ def main():
 
     command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}", f"+out={run_dir}",
                f"+verilator+seed+{case.get('seed', 1)}", "+verilator+rand+reset+2"]
-    if COVERAGE:
+    if COVERAGE and system:
+        log("system bench run without line coverage, on the build of the test suite")
+    elif COVERAGE:
         os.makedirs(COVERAGE, exist_ok=True)
         command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, 'cpr_' + name + '.dat')}")
     start = time.time()
