@@ -168,6 +168,24 @@ Directed and random tests
      - Single frames at irregular spacing
      - A candidate for every frame and never a confirmation
      - States
+   * - ``cpr_cov_rotations_data``, ``cpr_cov_rotations_fill``
+     - Sixteen reset segments each, with static phases that give every pair
+       of rotations of X and Y, in data and in fill frames, and no phase
+       noise, so the rotation of a segment does not drift
+     - Acquisition in every segment
+     - States, Header patterns
+   * - ``cpr_cov_registers``
+     - Every register read, writes without the low byte's strobe or with no
+       strobe, and LEVEL, WINDOW, LOOP_GAIN, HEADER_CONFIG, FREQUENCY and
+       each CONTROL bit changed and restored in traffic
+     - As ``cpr_regs_traffic``
+     - Registers
+   * - ``cpr_cov_search_miss``
+     - A failed control word followed by a header without its alignment
+       word, twice, at rate 0
+     - The search misses and the tracker goes on at the expected length.
+       A known failure on CONTROL_WORDS_FAILED, as ``cpr_regs_traffic``
+     - Lock, Rate state and the expected position
    * - ``cpr_random_201`` to ``cpr_random_203``
      - Random channel, offsets, steps, gaps, fill and rate changes
      - All of the above
@@ -224,9 +242,107 @@ Running
 -------
 
 ``python3 dv/cpr/run_cpr.py <case>`` builds the bench once per source hash
-under ``$NYK_BUILD_DIR/cpr`` (``build`` by default), with line coverage when
-``NYK_COVERAGE`` is set, and runs the case under a time-out. A case with a
+under ``$NYK_BUILD_DIR/cpr`` (``build`` by default), with line coverage of
+the block bench when ``NYK_COVERAGE`` is set, and runs the case under a
+time-out. A case with a
 ``system`` section builds the system bench from ``rtl/nyk_fec_z256.f`` and
 ``rtl/nyk_cpr_units.f``. The runner exits non-zero when the simulation, the
 model's comparison or a target fails, or when one of them cannot run. The
-tests are registered in ``dv/tests/suite.d/cpr.txt``.
+tests are registered in ``dv/tests/suite.d/cpr.txt`` and
+``dv/tests/suite.d/cpr_coverage.txt``.
+
+Coverage
+--------
+
+``make coverage`` runs the top-level cases again on a block bench built
+with Verilator line and branch coverage and the checkers' cover properties,
+and ``dv/scripts/coverage_report.py`` merges the data over the suite. The
+carrier-phase recovery (``rtl/nyk_cpr*.v``) is reported apart from the
+codec, each against 90 % of its lines and 90 % of its branches, and the
+target fails when either block misses. The generated sine table is left
+out, as the codec's tables are.
+
+The system cases run on the suite's own build without coverage. A coverage
+build of the codec at full size beside the block takes many minutes, and
+the block reaches every line and branch without them. The unit benches are not part of the figures.
+
+Every excluded line stands in ``dv/coverage/exclusions.txt`` with its
+reason. The only exclusions are the bodies of three constant functions (the
+rotation table of the phase search, the depth of its comparator tree and
+the signed-digit recoding of the test rotations), which are evaluated at
+elaboration and never run.
+
+Cover points
+~~~~~~~~~~~~
+
+For every case under coverage, ``dv/cpr/cpr_cover.py`` counts the cover
+points from the model's decisions (``model_events.json``) and the port
+traces, and the report sums them over the runs. Each point in
+``dv/coverage/cpr_cover_points.txt`` must be reached at least once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted from
+     - Reached by
+   * - Acquisition at each of the 16 pairs of rotations of X and Y, in a data
+       and in a fill header (32 points)
+     - A confirmed candidate's corrections, the frame type from the peer
+     - ``cpr_cov_rotations_data``, ``cpr_cov_rotations_fill``
+   * - Slips of 1, 2 and 3 quarter turns in X and in Y, corrected and kept
+     - The model's slips
+     - ``cpr_slip_ber``, ``cpr_step_opposite``, ``cpr_cr03_min_value``,
+       ``cpr_cov_registers``
+   * - Candidate not confirmed, header missed, header found by the search,
+       lock lost
+     - The model's decisions
+     - ``cpr_lock_loss``, ``cpr_frameless_candidates``, ``cpr_slip_cw_fail``
+   * - LEVEL, WINDOW up and down, LOOP_GAIN, HEADER_CONFIG and FREQUENCY
+       written, each CONTROL bit cleared and set, in traffic
+     - Accepted writes that change the register, with valid beats within 64
+       cycles on both sides and no reset
+     - ``cpr_cov_registers``, ``cpr_cr02_window_write``
+   * - A valid gap, a gap of 17 cycles or more, a gap inside a found header
+       within, at and beyond the allowed length
+     - The input trace, and the cycles from a found header's first beat to
+       its decision
+     - ``cpr_gaps``, ``cpr_cr05_gap_header``, ``cpr_cr05_gap_header_slot2``
+
+Every cover property of ``nyk_cpr_checker`` and ``nyk_cpr_csr_checker``
+must be hit as well.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines of ``rtl/nyk_cpr*.v``
+     - at least 90 %
+     - 100 % (230 of 230)
+   * - Branches of ``rtl/nyk_cpr*.v``
+     - at least 90 %
+     - 100 % (264 of 264)
+   * - Excluded lines
+     - each with its reason
+     - 42, all in the three constant functions
+   * - Cover points of the block
+     - every point reached
+     - all 63 reached, and every cover property of the two checkers hit
+   * - Codec, for comparison
+     - at least 90 % each
+     - 99.0 % of lines (508 of 513), 99.4 % of branches (805 of 810), as
+       before
+
+Without the exclusions the block's lines stand at 84.9 % (230 of 271).
+The block adds 31 runs to ``make coverage`` (142 s of simulation in all)
+and one coverage build of the block bench (174 s on two cores). We measured
+the whole target at 42 minutes with three jobs on a machine shared with
+other work, of which the block's runs and build make about 2 minutes. A
+coverage build of the system bench had run for more than 9 minutes without
+finishing when it was stopped, which is why the system cases keep the
+suite's build.

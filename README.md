@@ -102,7 +102,7 @@ targets:
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
 | `make elab` | the synthesis tool's lint: no latch, loop, undriven or multiply driven net, and no warning outside its waiver list |
 | `make test` | unit, model and top-level tests on fixed seeds |
-| `make coverage` | the suite again with Verilator line and branch coverage, merged over both sizes, and the test plan's cover points |
+| `make coverage` | the suite again with Verilator line and branch coverage, merged over both sizes, reported for the codec and the carrier-phase recovery apart, and the test plans' cover points |
 | `make formal` | the SymbiYosys proofs (`doc/formal.rst`) |
 | `make mutants` | the mutants of the units whose own tests pass |
 | `make model` | the Murphi protocol models (outside CI, needs the Debian package rumur) |
@@ -118,7 +118,7 @@ Python 3 with NumPy, Verilator 5, slang, SymbiYosys and the tools named in
 `tools/` are needed.
 
 Coverage is counted over the RTL files alone: the testbench, the checkers
-and the three generated tables are left out, and any excluded line stands in
+and the generated tables are left out, and any excluded line stands in
 `dv/coverage/exclusions.txt` with its reason. Verilator counts a line point
 for each block of statements and a branch point for each arm of an `if` or
 conditional expression.
