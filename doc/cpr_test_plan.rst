@@ -183,8 +183,7 @@ Directed and random tests
    * - ``cpr_cov_search_miss``
      - A failed control word followed by a header without its alignment
        word, twice, at rate 0
-     - The search misses and the tracker goes on at the expected length.
-       A known failure on CONTROL_WORDS_FAILED, as ``cpr_regs_traffic``
+     - The search misses and the tracker goes on at the expected length
      - Lock, Rate state and the expected position
    * - ``cpr_random_201`` to ``cpr_random_203``
      - Random channel, offsets, steps, gaps, fill and rate changes
@@ -338,7 +337,9 @@ Results
      - 99.0 % of lines (508 of 513), 99.4 % of branches (805 of 810), as
        before
 
-Without the exclusions the block's lines stand at 84.9 % (230 of 271).
+The figures were taken on the frame tracker before its change to the
+counting of failed words, and have not been taken again since. Without the
+exclusions the block's lines stand at 84.9 % (230 of 271).
 The block adds 31 runs to ``make coverage`` (142 s of simulation in all)
 and one coverage build of the block bench (174 s on two cores). We measured
 the whole target at 42 minutes with three jobs on a machine shared with
