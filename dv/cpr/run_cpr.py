@@ -60,6 +60,9 @@ def source_lists(system, rtl_list, log, checkers=True, check_sources=True):
 
 def build(system, rtl_list, build_root, log):
     """Compile once per source hash and reuse the binary while nothing changed."""
+    # The system bench keeps the build of the test suite even under coverage, because a
+    # coverage build of the codec at full size takes many minutes and counts nothing new.
+    coverage = COVERAGE and not system
     lists = source_lists(system, rtl_list, log)
     if lists is None:
         return None
@@ -69,7 +72,7 @@ def build(system, rtl_list, build_root, log):
                "--x-assign", "unique", "--x-initial", "unique",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--top-module", top]
-    if COVERAGE:
+    if coverage:
         command += ["--coverage-line", "--coverage-user"]
     for item in lists:
         command += ["-f", os.path.relpath(item, ROOT)]
@@ -85,7 +88,7 @@ def build(system, rtl_list, build_root, log):
     folder = "system" if system else "block"
     if not os.path.abspath(rtl_list).startswith(os.path.join(ROOT, "rtl")):
         folder += "_" + os.path.splitext(os.path.basename(rtl_list))[0]
-    if COVERAGE:
+    if coverage:
         folder += "_cov"
     folder = os.path.join(build_root, "cpr", folder)
     os.makedirs(folder, exist_ok=True)
@@ -307,7 +310,9 @@ def main():
         command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}",
                    f"+out={run_dir}", f"+verilator+seed+{case.get('seed', 1)}",
                    "+verilator+rand+reset+2"]
-    if COVERAGE and not second:
+    if COVERAGE and system and not second:
+        log("system bench run without line coverage, on the build of the test suite")
+    elif COVERAGE and not second:
         os.makedirs(COVERAGE, exist_ok=True)
         command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, 'cpr_' + name + '.dat')}")
     start = time.time()
@@ -340,6 +345,13 @@ def main():
         check = subprocess.run([sys.executable, MODEL_CHECK, run_dir], cwd=ROOT)
         log(f"model comparison {'passed' if check.returncode == 0 else 'FAILED'}")
         results.append(check.returncode == 0)
+
+    if COVERAGE:
+        cover = subprocess.run([sys.executable, os.path.join(HERE, "cpr_cover.py"), run_dir,
+                                "--out", os.path.join(COVERAGE, f"cpr_{name}.cover.json")],
+                               cwd=ROOT)
+        log(f"cover points {'counted' if cover.returncode == 0 else 'NOT counted'}")
+        results.append(cover.returncode == 0)
 
     if sim_ok:
         failures = cpr_targets.check_run(run_dir, case, log)
