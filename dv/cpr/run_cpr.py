@@ -73,7 +73,10 @@ def build(system, rtl_list, build_root, log):
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--top-module", top]
     if coverage:
-        command += ["--coverage-line", "--coverage-user"]
+        # Coverage makes one evaluation function too large for the compiler at its
+        # usual optimisation, so it is split and built at -O1.
+        command += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000",
+                    "-MAKEFLAGS", "OPT_FAST=-O1"]
     for item in lists:
         command += ["-f", os.path.relpath(item, ROOT)]
 
