@@ -20,14 +20,19 @@ the LLRs and asks the far end for a rate through our own frame headers.
  s_axil (AXI4-Lite) --> nyk_csr  (policy, thresholds, counters, irq)
 ```
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0. It has every feature of the specification
-(`doc/interface.rst`), and no data corruption or hang is known. Every target
-of the specification stands in the results table below with the figure
-measured on the RTL of this release and the make target that measured it.
-What is still open is in the known-issues list at the end, each with its
-reason.
+This is release 1.1. It adds the carrier-phase recovery (`nyk_cpr`, below)
+to the codec of release 1.0, whose RTL is unchanged. Both blocks have every
+feature of their specifications (`doc/interface.rst` and
+`doc/cpr_interface.rst`), and no data corruption or hang is known. The codec
+now states two timings it left open before (the delay from a lock decision
+to LOCKED, and the cycle a register read shows), and its checks use them
+exactly. Every target of both specifications stands in the results tables
+below with the figure measured on the RTL of this release and the make target
+that measured it. One target of the carrier-phase recovery is missed (its
+phase-noise penalty, 1.03 dB against 1.0 dB). It and everything else still
+open are in the known-issues list at the end, each with its reason.
 
 ## Features
 
@@ -141,6 +146,8 @@ named:
 | Cells and area after layout | none set | 80,177 cells, 10,890 um2 over six units, 116,425 cells and 15,897 um2 with the second `nyk_cpr_bps` | `make pnr-cpr` |
 | Routed units equal to their RTL | every unit | all six units | `make equivalence EQUIV_LIST=rtl/nyk_cpr.f` |
 | Synthesized netlist in top-level cases, started from unknown values | every check passes and every control output is known after reset | all 23 cases of the block alone pass on the 78,186-cell netlist, with traces identical to the RTL's in the same simulator | `make gatelevel-cpr` (`cpr_smoke` by default, the others through `CPR_GATE_CASES`) |
+| Proofs | the fixed latency, the correction boundary, corrections only at expected or confirmed header positions, the window sum, counters and reset rules | 6 proofs, all unbounded (PDR or k-induction at depth 3 or 4) at small sizes, each property also an assertion in the bound checkers | `make formal` (`cpr_*`) |
+| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 19 killed, 7 proved equivalent, 1 waived (M49), 3 removed because synthesis cannot elaborate them | `make mutants` |
 
 ## Layout
 
