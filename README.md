@@ -295,3 +295,5 @@ between units.
 | Carrier-phase recovery: paths between units | Each unit is laid out against the port budgets alone. No check adds the two halves of the paths between its units, and the block is not laid out whole. |
 | Carrier-phase recovery: synthesis margin | The block meets 600 MHz by 1 ps in the layout estimate of `make synth-cpr`. Before repair, with ideal clocks, the paths from the rotation tables into the multipliers of `nyk_cpr_rotate` and `nyk_cpr_bps` are up to 203 ps short. |
 | Carrier-phase recovery: acquisition during pull-in | With +-5 MHz from reset at 13.7 dB and 200 kHz the first candidate comes only at the fourth or fifth header, while the frequency loop pulls in, so `cpr_corner_200k_plus5` and `cpr_corner_200k_minus5` fail their acquisition check (allowed: two headers) and are listed as known failures. Their output is bit-exact with the model. At 17 dB the same offsets acquire at the first or second header (`cpr_freq_plus5`, `cpr_freq_minus5_step`). |
+| Carrier-phase recovery: register block | `nyk_cpr_csr` repeats the AXI4-Lite handshake logic of the codec's `nyk_csr` instead of sharing one module with it. The codec's register block was left as released, because its proofs and mutant rows point at its lines. The block's testbench likewise repeats parts of the codec's. |
+| Carrier-phase recovery: mutant M49 | Waived: its extra loop pass writes past the end of an array, which the simulators drop, and neither equivalence frontend here finished a proof of it (`dv/mutants/known_survivors.txt`). |
