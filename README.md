@@ -146,6 +146,7 @@ named:
 | Cells and area after layout | none set | 80,177 cells, 10,890 um2 over six units, 116,425 cells and 15,897 um2 with the second `nyk_cpr_bps` | `make pnr-cpr` |
 | Routed units equal to their RTL | every unit | all six units | `make equivalence EQUIV_LIST=rtl/nyk_cpr.f` |
 | Synthesized netlist in top-level cases, started from unknown values | every check passes and every control output is known after reset | all 23 cases of the block alone pass on the 78,186-cell netlist, with traces identical to the RTL's in the same simulator | `make gatelevel-cpr` (`cpr_smoke` by default, the others through `CPR_GATE_CASES`) |
+| Line and branch coverage of `rtl/nyk_cpr*.v` | at least 90% each, every exclusion with its reason, every cover point hit | 100% of lines (235 of 235), 100% of branches (262 of 262), 42 lines excluded inside three constant functions that run only at elaboration, all 63 cover points and every checker cover property hit | `make coverage` |
 | Proofs | the fixed latency, the correction boundary, corrections only at expected or confirmed header positions, the window sum, counters and reset rules | 6 proofs, all unbounded (PDR or k-induction at depth 3 or 4) at small sizes, each property also an assertion in the bound checkers | `make formal` (`cpr_*`) |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 19 killed, 7 proved equivalent, 1 waived (M49), 3 removed because synthesis cannot elaborate them | `make mutants` |
 
