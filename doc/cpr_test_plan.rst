@@ -322,10 +322,10 @@ Results
      - Measured
    * - Lines of ``rtl/nyk_cpr*.v``
      - at least 90 %
-     - 100 % (230 of 230)
+     - 100 % (235 of 235)
    * - Branches of ``rtl/nyk_cpr*.v``
      - at least 90 %
-     - 100 % (264 of 264)
+     - 100 % (262 of 262)
    * - Excluded lines
      - each with its reason
      - 42, all in the three constant functions
@@ -337,13 +337,11 @@ Results
      - 99.0 % of lines (508 of 513), 99.4 % of branches (805 of 810), as
        before
 
-The figures were taken on the frame tracker before its change to the
-counting of failed words, and have not been taken again since. Without the
-exclusions the block's lines stand at 84.9 % (230 of 271).
-The block adds 31 runs to ``make coverage`` (142 s of simulation in all)
-and one coverage build of the block bench (174 s on two cores). We measured
-the whole target at 42 minutes with three jobs on a machine shared with
-other work, of which the block's runs and build make about 2 minutes. A
-coverage build of the system bench had run for more than 9 minutes without
-finishing when it was stopped, which is why the system cases keep the
-suite's build.
+The figures are from a run of ``.ci/run`` on a clean clone of this
+release, where ``make coverage`` took 959 s for both blocks on 8 cores.
+Without the exclusions the block's lines stand at 85 % (235 of 277). The
+block bench's coverage build splits its evaluation into small functions and
+compiles at -O1, because one function grew too large for the compiler at
+its usual optimisation once the checkers were bound. A coverage build of
+the system bench had run for more than 9 minutes without finishing when it
+was stopped, which is why the system cases keep the suite's build.
