@@ -263,10 +263,12 @@ Release latency at each rate, target and measurement (`make test`):
 | 7 | 24/35 | 568 | 1,264 | 1,264 |
 | 8 | 2/3 | 584 | 1,296 | 1,296 |
 
-A clean clone runs `.ci/run` in about 25 minutes on 8 cores: `make lint`
-11 s, `make elab` 1 s, `make test` 322 s (198 tests), `make coverage` 796 s
-and `make mutants` 311 s one after the other, with `make formal` (the 12
-proofs, 13 minutes of it the check-engine proof) running alongside them.
+A clean clone of release 1.1 runs `.ci/run` with both blocks in about 35
+minutes on 8 cores: `make lint` 23 s, `make elab` 2 s, `make test` 609 s (285
+tests passed, the two known failures listed), `make coverage` 959 s and
+`make mutants` 514 s (57 rows of both blocks) one after the other, with
+`make formal` (the 18 proofs, 17 minutes of it the codec's check-engine
+proof) taking 2,107 s alongside them.
 
 The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
 unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
