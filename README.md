@@ -274,7 +274,8 @@ The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
 unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
 size has 170,000 cells, far above the 40,000 at which a block is laid out as
 one. The whole top is also laid out flat once as a check of the paths
-between units.
+between units. The carrier-phase recovery is laid out unit by unit as well
+(`make pnr-cpr`), because it has 78,186 cells after synthesis.
 
 ## Known issues
 
