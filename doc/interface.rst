@@ -634,6 +634,55 @@ takes, for e = 0..7, the threshold t(e) = THRESHOLD[e] + (e < c ? HYSTERESIS :
 the receiver is out of lock c is 8. The thresholds and hysteresis take effect
 together when TABLE_COMMIT is written.
 
+Shaped line order
+-----------------
+
+SHAPE.SHAPED (reset 0) selects the shaped line order of data frames for both
+directions, for use with the distribution matcher (``doc/dm_interface.rst``).
+Both ends must be set alike, since the header does not announce the order.
+The header and fill frames are unchanged. A shaped data frame keeps the
+columns of the standard order but sends them in a layout that does not depend
+on its rate:
+
+* In payload beats j = 0 .. 28Z/16 - 1 (the first 448 beats after the header
+  at Z = 256), lane 2i+1 (i = 0..7) carries bit 8j + i of the amplitude
+  stream and lane 2i carries bit 8j + i of the sign stream. The amplitude
+  stream is information columns 0..13 (information bits 0 .. 14Z-1) and the
+  sign stream is columns 14..27 (information columns 14..23, then the core
+  parity columns 24..27), each column's Z bits in index order. Each stream
+  completes a column every Z/8 beats, both on the same beat.
+* The extension columns 28..27+e follow from payload beat 28Z/16 on in the
+  standard order on all 16 lanes.
+
+The odd lanes are the amplitude bits of the line's 16QAM mapping (see
+`Estimator and rate request`_). In a shaped data frame the scrambler's output
+p(n) is not applied to the amplitude lanes of payload beats 0 .. 28Z/16 - 1,
+and the receiver does not negate their LLRs. Every other code bit is
+scrambled as in `Scrambler`_, with n = 16j + lane counted over every payload
+bit, so the sequence advances over the unscrambled bits too.
+
+The receiver adds SHAPE.PRIOR, a signed 5-bit LLR (reset 0), to the LLR of
+every amplitude lane in payload beats 0 .. 28Z/16 - 1 of a shaped data frame,
+after reading -16 as -15, and saturates the sum to -15..15. The prior is the
+log ratio of the amplitude bit's probabilities in the LLR format, so for a
+composition with p = W/N it is round(1.75 ln((1 - p)/p)) with the reference
+demapper (2 at W = 37, N = 128). The estimator and the final check's count of
+corrected bits see the LLRs without the prior.
+
+The transmitter samples SHAPE.SHAPED at each frame decision, with the target
+rate. The receiver samples SHAPE.SHAPED and SHAPE.PRIOR for a frame at the
+test of the header that begins it. A write that takes effect 16 or more
+cycles before a header's test beat is on ``s_llr`` applies to that frame, and
+for a write closer to the test which of the two frames sees it first is free.
+
+A shaped signal has less energy for the same grid spacing, by
+10 log10(5 / (1 + 8p)) dB (1.79 dB at W = 37, N = 128), and the estimator
+measures Es/N0 against the grid spacing. While SHAPE.SHAPED is 1, each
+estimate is therefore ESTIMATE.ES_N0 = sat16(x - SHAPE_OFFSET.OFFSET), where x
+is the estimate of ``doc/estimator.rst``, and the recommender uses this
+value. SHAPE_OFFSET.OFFSET is signed in units of 1/256 dB (reset 0), and
+SHAPED is sampled with it when the estimate is formed.
+
 Registers
 ---------
 
@@ -717,6 +766,14 @@ read in cycle b + 7 it is 1.
      - COUNTER_CONTROL
      - WO
      - 0 SNAPSHOT, 1 CLEAR
+   * - 0x054
+     - SHAPE
+     - RW
+     - 0 SHAPED (0), 12:8 PRIOR (0, signed)
+   * - 0x058
+     - SHAPE_OFFSET
+     - RW
+     - 15:0 OFFSET (0, signed, 1/256 dB)
    * - 0x100..0x138
      - counters
      - RO

@@ -230,4 +230,37 @@
 `define NYK_CPR_WORD_FIELDS_W 10      // CURRENT, NEXT and COUNTDOWN
 `define NYK_CPR_AGE_MAX 63
 
+// SHAPED LINE ORDER OF THE CODEC
+`define NYK_SHAPE_PRIOR_W 5      // signed prior on shaped LLRs
+`define NYK_SHAPE_INFO_COLS 14   // information columns on the amplitude lanes
+
+// DISTRIBUTION MATCHER: BLOCKS AND ARITHMETIC
+`define NYK_DM_BLOCKS 28         // matcher blocks of N = LIFT/2 bits per frame
+`define NYK_DM_BLOCK_W 5         // block index
+`define NYK_DM_RANGE_W 12        // B, range after normalization
+`define NYK_DM_RATIO_W 14        // Q, fraction bits of the split ratio
+`define NYK_DM_COUNT_W 8         // n, positions left, up to 128
+`define NYK_DM_WEIGHT_W 7        // W and w, up to 64
+`define NYK_DM_SIZE_W 7          // k(W), up to 123
+`define NYK_DM_SHIFT_EXTRA 2     // shift count s is at most k(W) + 2
+`define NYK_DM_RAW_COLS 10       // raw client bits after the blocks, 10Z
+
+// DISTRIBUTION MATCHER: RECEIVE TIMING AND SIDEBAND
+`define NYK_DM_RX_LATENCY 448    // codec's last beat to the packet's last beat
+`define NYK_DM_VALID_W 7         // valid bits of a client beat, 1..64
+`define NYK_DM_USER_W 15
+`define NYK_DM_USER_UNCORRECTABLE 0
+`define NYK_DM_USER_WEIGHT_ERROR 1
+`define NYK_DM_USER_CHANGE 2
+`define NYK_DM_USER_BAD 3
+`define NYK_DM_USER_RATE 7:4
+`define NYK_DM_USER_VALID 14:8
+
+// DISTRIBUTION MATCHER: REGISTERS
+`define NYK_DM_ID_VALUE 32'h4E59_4B20
+`define NYK_DM_GUARD_W 4
+`define NYK_DM_GUARD_RESET 4'd8
+`define NYK_DM_EVENTS 4
+`define NYK_DM_COUNTERS 8
+
 `endif

@@ -16,6 +16,8 @@
 #define NYK_IRQ_STATUS              0x048u
 #define NYK_IRQ_ENABLE              0x04Cu
 #define NYK_COUNTER_CONTROL         0x050u
+#define NYK_SHAPE                   0x054u
+#define NYK_SHAPE_OFFSET            0x058u
 
 /* Counters read the last snapshot. */
 #define NYK_FRAMES_RECEIVED         0x100u
@@ -106,6 +108,18 @@
 
 /* TABLE_COMMIT */
 #define NYK_TABLE_COMMIT_COMMIT     0x00000001u
+
+/* SHAPE: PRIOR is a signed LLR added to shaped amplitude bits */
+#define NYK_SHAPE_SHAPED_SHIFT      0u
+#define NYK_SHAPE_SHAPED_MASK       0x00000001u
+#define NYK_SHAPE_PRIOR_SHIFT       8u
+#define NYK_SHAPE_PRIOR_MASK        0x00001F00u
+#define NYK_SHAPE_RESET             0x00000000u
+
+/* SHAPE_OFFSET: signed, in units of 1/256 dB */
+#define NYK_SHAPE_OFFSET_VALUE_SHIFT 0u
+#define NYK_SHAPE_OFFSET_VALUE_MASK 0x0000FFFFu
+#define NYK_SHAPE_OFFSET_RESET      0x00000000u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define NYK_IRQ_LOCK_LOST           0x00000001u

@@ -1,0 +1,15 @@
+// tables
+rtl/nyk_dm_inverse_table.v
+rtl/nyk_dm_size_table.v
+// transmit
+rtl/nyk_dm_in.v
+rtl/nyk_dm_match.v
+rtl/nyk_dm_frame.v
+// receive
+rtl/nyk_dm_deframe.v
+rtl/nyk_dm_dematch.v
+rtl/nyk_dm_out.v
+// registers
+rtl/nyk_dm_csr.v
+// top
+rtl/nyk_dm.v
