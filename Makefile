@@ -51,13 +51,20 @@ lint-cpr-slang:
 	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_cpr.log
 
 # TESTS
+# With COVERAGE_DATA set, the Verilator benches are built with line and branch
+# coverage and write their data there, so that one run serves both targets.
+COVERAGE_DATA ?=
+
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS)
+	$(PYTHON) dv/run_tests.py -j $(JOBS) $(if $(COVERAGE_DATA),--coverage $(COVERAGE_DATA) --all)
 
 # LINE AND BRANCH COVERAGE OF THE RTL
 coverage:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --coverage $(BUILD_DIR)/coverage/data
 	$(PYTHON) dv/scripts/coverage_report.py --data $(BUILD_DIR)/coverage/data
+
+coverage-report:
+	$(PYTHON) dv/scripts/coverage_report.py --data $(or $(COVERAGE_DATA),$(BUILD_DIR)/coverage/data)
 
 # ELABORATION CHECK BY SYNTHESIS
 elab:
@@ -140,14 +147,27 @@ mutants:
 PROOFS ?= $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 
+FORMAL_JOBS ?= 4
+
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; for proof in $(PROOFS); do \
-	  start=$$(date +%s); \
-	  if (cd formal && sby -f -d ../$(FORMAL_DIR)/$$proof $$proof.sby) > $(FORMAL_DIR)/$$proof.log 2>&1; \
-	  then result=PASS; else result=FAIL; status=1; fi; \
-	  echo "$$proof $$result ($$(( $$(date +%s) - start )) s)"; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOFS))); \
+	  status=$$?; cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOFS))) 2>/dev/null; \
+	  for proof in $(PROOFS); do [ -f $(FORMAL_DIR)/$$proof.result ] || { echo "$$proof FAIL (no result)"; status=1; }; done; \
+	  exit $$status
+
+# One proof; the result line is written whatever the outcome, and the target
+# fails with the proof
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $@; start=$$(date +%s); \
+	  if (cd formal && sby -f -d ../$(FORMAL_DIR)/$* $*.sby) > $(FORMAL_DIR)/$*.log 2>&1; \
+	  then result=PASS; else result=FAIL; fi; \
+	  echo "$* $$result ($$(( $$(date +%s) - start )) s)" > $@; \
+	  [ $$result = PASS ]
+
+.PHONY: FORCE coverage-report
+FORCE:
 
 clean:
 	rm -rf $(BUILD_DIR)

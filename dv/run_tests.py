@@ -46,6 +46,8 @@ def main():
     parser.add_argument("--coverage", metavar="DIR",
                         help="build the Verilator benches with coverage, write the data to DIR "
                              "and run only the tests that simulate in Verilator")
+    parser.add_argument("--all", action="store_true",
+                        help="with --coverage, run every test, the others as without coverage")
     args = parser.parse_args()
 
     known = load_known_failures()
@@ -56,8 +58,9 @@ def main():
             shutil.rmtree(data)
         os.makedirs(data)
         os.environ["NYK_COVERAGE"] = data
-        tests = [t for t in tests if any(bench in t[1] for bench in VERILATOR_BENCHES)
-                 and "--simulator second" not in t[1]]
+        if not args.all:
+            tests = [t for t in tests if any(bench in t[1] for bench in VERILATOR_BENCHES)
+                     and "--simulator second" not in t[1]]
     if not tests:
         print("no test matched")
         return 1

@@ -9,13 +9,21 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 GENERATED = ("rtl/nyk_code_table.v", "rtl/nyk_est_table.v", "rtl/nyk_enc_fill_table.v",
-             "rtl/nyk_cpr_sine_table.v")
+             "rtl/nyk_cpr_sine_table.v", "rtl/nyk_dm_inverse_table.v", "rtl/nyk_dm_size_table.v")
 TARGET = 90.0
-BLOCKS = ("codec", "cpr")
+BLOCKS = ("codec", "cpr", "dm")
+# The distribution matcher's coverage is reported but not yet held to the
+# target, because its closure work (cover points, exclusions) has not landed.
+REPORTED_ONLY = ("dm",)
 
 
 def block_of(source):
-    return "cpr" if os.path.basename(source).startswith("nyk_cpr") else "codec"
+    name = os.path.basename(source)
+    if name.startswith("nyk_cpr"):
+        return "cpr"
+    if name.startswith("nyk_dm"):
+        return "dm"
+    return "codec"
 
 
 def parse_point(text):
@@ -221,6 +229,8 @@ def main():
         failures.append(f"exclusion {source}:{line} matches no coverage point")
 
     for block in BLOCKS:
+        if block in REPORTED_ONLY:
+            continue
         if not grand[block]["line"][1]:
             failures.append(f"no {block} RTL in the data")
         for kind in ("line", "branch"):
@@ -240,8 +250,10 @@ def main():
     for block in BLOCKS:
         lines = grand[block]["line"]
         branches = grand[block]["branch"]
+        note = " (reported only, no target yet)" if block in REPORTED_ONLY else ""
         print(f"{block}: line coverage {figures[block]['line']:.1f}% ({lines[0]}/{lines[1]}), "
-              f"branch coverage {figures[block]['branch']:.1f}% ({branches[0]}/{branches[1]})")
+              f"branch coverage {figures[block]['branch']:.1f}% ({branches[0]}/{branches[1]})"
+              f"{note}")
     for failure in failures:
         print("FAIL: " + failure)
     return 1 if failures else 0
