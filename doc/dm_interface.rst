@@ -230,9 +230,11 @@ first client bit. It samples CONTROL.TX_ENABLE and TX_COMPOSITION.W when it
 begins a frame, and the frame uses that W throughout. While TX_ENABLE is 0 no
 frame begins and the direction is idle; a frame already begun is completed
 and sent. Which frame is the first at a newly written W depends on how far
-the input has run ahead of the codec. It is one of the first three frames to
-begin after the write takes effect, and every frame after it uses the new
-value too.
+the input has run ahead of the codec. Each frame's W is a value that
+TX_COMPOSITION.W held, with TX_ENABLE set, in some cycle from the cycle in
+which the beat with the frame's first client bit was taken on ``s_data`` to
+the cycle before the frame's first beat on ``m_info``, and these cycles never
+go back from one frame to the next.
 
 A frame is offered on ``m_info`` only once all its bits are held, so nothing
 is offered while the client is dry and the codec then sends fill frames.
@@ -256,13 +258,22 @@ reset or after a beat with ``s_info_tlast`` begins one. The codec keeps the
 last beats of two frames at least 200 cycles apart, and the block relies on
 that spacing. The block samples CONTROL.RX_ENABLE, RX_COMPOSITION.W and
 RX_COMPOSITION.GUARD at a frame's first beat. A frame that begins while
-RX_ENABLE is 0 is ignored, with no packet and no count.
+RX_ENABLE is 0 is ignored: it gives no packet, counts nothing, not even a
+framing error, and leaves STATUS and the guard as they were. A frame begun
+with RX_ENABLE set is received, and takes its place in the guard, even if it
+ends in a framing error.
 
 A frame whose ``s_info_tlast`` comes before its last beat ends at that beat.
 A frame whose last beat lacks ``s_info_tlast`` ends there, and the beats up to
 and including the next beat with ``s_info_tlast`` are discarded. Either frame
 is a framing error: it is discarded and counted, and gives no packet. A reset
 that ends in the middle of a codec burst therefore makes one framing error.
+
+The block holds two frames, each from its first beat to its packet's last
+beat. The codec's release rule keeps the last beats of frames i and i+2 at
+least 656 cycles apart, so a third frame never arrives while two are held
+within the codec's rules. A frame that begins while two are held is discarded
+and counted as a framing error at its last beat.
 
 The rate and the uncorrectable flag of a frame are ``s_info_tuser`` of its
 last beat.
