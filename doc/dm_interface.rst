@@ -258,8 +258,9 @@ reset or after a beat with ``s_info_tlast`` begins one. The codec keeps the
 last beats of two frames at least 200 cycles apart, and the block relies on
 that spacing. The block samples CONTROL.RX_ENABLE, RX_COMPOSITION.W and
 RX_COMPOSITION.GUARD at a frame's first beat. A frame that begins while
-RX_ENABLE is 0 is ignored: it gives no packet, counts nothing, not even a
-framing error, and leaves STATUS and the guard as they were. A frame begun
+RX_ENABLE is 0 is ignored: it ends by the same rules as any other frame, but
+gives no packet, counts nothing, not even a framing error, and leaves STATUS
+and the guard as they were. A frame begun
 with RX_ENABLE set is received, and takes its place in the guard, even if it
 ends in a framing error.
 
