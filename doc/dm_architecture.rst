@@ -63,7 +63,7 @@ sits in one cycle. Results leave in block order.
 the packet: a gearbox joins the results' k(W) bits and then the raw bits read
 back from the deframe buffer into 64-bit beats. A timer started at the frame's
 last beat on ``s_info`` fixes the packet's first beat at
-t + 448 - (ceil(D(W)/64) - 1). The frame's buffers are freed after its packet.
+t + 480 - (ceil(D(W)/64) - 1). The frame's buffers are freed after its packet.
 
 Sizing
 ------
@@ -82,13 +82,13 @@ Sizing
      - 14 x 2
      - every block of a frame starts as it arrives; with bursts 200 cycles
        apart the second frame's blocks wait at most about 60 cycles for a
-       slot, which the 448-cycle latency covers
+       slot, which the 480-cycle latency covers
 
 The receive latency budget at Z = 256, for the second of two frames 200
 cycles apart: its last block arrives about 56 cycles after its first beat,
 waits up to about 60 cycles, takes about 2(N + 2) = 260 cycles and its carry
 resolution, and its packet then needs its last block's bits and 40 raw beats.
-The packet's last beat at t + 448 leaves about 50 cycles of margin.
+The packet's last beat at t + 480 leaves about 80 cycles of margin.
 
 Unit interfaces
 ---------------

@@ -288,7 +288,7 @@ stream order: the dematcher's output x of block 0 (k(W) bits, most
 significant first), of block 1 and so on to block 27, then information bits
 28N .. K-1. At W = 0 it is the K information bits. It takes ceil(D(W) / 64)
 beats in consecutive cycles, and its last beat, with ``m_data_tlast`` high, is
-on the port in cycle t + 448, where t is the cycle of the frame's last beat on
+on the port in cycle t + 480, where t is the cycle of the frame's last beat on
 ``s_info``. This latency holds for every composition, rate and spacing of
 frames. Packets leave in the order of their frames.
 

@@ -246,7 +246,7 @@
 `define NYK_DM_RAW_COLS 10       // raw client bits after the blocks, 10Z
 
 // DISTRIBUTION MATCHER: RECEIVE TIMING AND SIDEBAND
-`define NYK_DM_RX_LATENCY 448    // codec's last beat to the packet's last beat
+`define NYK_DM_RX_LATENCY 480    // codec's last beat to the packet's last beat
 `define NYK_DM_VALID_W 7         // valid bits of a client beat, 1..64
 `define NYK_DM_USER_W 15
 `define NYK_DM_USER_UNCORRECTABLE 0

@@ -68,6 +68,6 @@
 #define NYK_DM_USER_VALID_MASK          0x7F00u
 
 /* Receive latency from the codec's last beat to the packet's last beat */
-#define NYK_DM_RX_LATENCY               448u
+#define NYK_DM_RX_LATENCY               480u
 
 #endif
