@@ -15,7 +15,9 @@ FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 UNITS = ["nyk_enc", "nyk_sync", "nyk_buf", "nyk_dec", "nyk_out", "nyk_csr", "nyk_est"]
 CPR_UNITS = ["nyk_cpr_nco", "nyk_cpr_bps", "nyk_cpr_phase", "nyk_cpr_rotate", "nyk_cpr_frame",
              "nyk_cpr_csr"]
-BLOCKS = {"fec": UNITS, "cpr": CPR_UNITS}
+DM_UNITS = ["nyk_dm_in", "nyk_dm_match", "nyk_dm_frame", "nyk_dm_deframe", "nyk_dm_dematch",
+            "nyk_dm_out", "nyk_dm_csr"]
+BLOCKS = {"fec": UNITS, "cpr": CPR_UNITS, "dm": DM_UNITS}
 
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
@@ -48,7 +50,7 @@ def unit_of(path, units=None):
     name = os.path.basename(path)
     if name.endswith("_table.v"):
         return None
-    for unit in units or UNITS + CPR_UNITS:
+    for unit in units or UNITS + CPR_UNITS + DM_UNITS:
         if name == unit + ".v" or name.startswith(unit + "_"):
             return unit
     return None
@@ -100,7 +102,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="nanyuki")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="fec",
-                        help="the units to draw from: the codec's or the carrier-phase recovery's")
+                        help="the units to draw from: the codec's, the carrier-phase recovery's "
+                             "or the distribution matcher's")
     args = parser.parse_args()
 
     rows = []

@@ -72,6 +72,8 @@ def run_one(row, command, timeout):
 
     if row["unit"].startswith("nyk_cpr_"):
         top, file_list = "nyk_cpr", "rtl/nyk_cpr.f"
+    elif row["unit"].startswith("nyk_dm_"):
+        top, file_list = "nyk_dm", "rtl/nyk_dm.f"
     else:
         top, file_list = "nyk_fec", "rtl/nyk_fec_z32.f"
     lint = subprocess.run(f"verilator --lint-only -Wno-fatal --top-module {top} -f {file_list}",
