@@ -670,10 +670,11 @@ demapper (2 at W = 37, N = 128). The estimator and the final check's count of
 corrected bits see the LLRs without the prior.
 
 The transmitter samples SHAPE.SHAPED at each frame decision, with the target
-rate. The receiver samples SHAPE.SHAPED and SHAPE.PRIOR for a frame at the
-test of the header that begins it. A write that takes effect 16 or more
-cycles before a header's test beat is on ``s_llr`` applies to that frame, and
-for a write closer to the test which of the two frames sees it first is free.
+rate. The receiver samples SHAPE.SHAPED and SHAPE.PRIOR for a frame near the
+test of the header that begins it. A write that takes effect 16 or more cycles
+before that header's test beat is on ``s_llr`` applies to the frame, one that
+takes effect 16 or more cycles after it does not, and for a write in between
+which of the two frames sees it first is free.
 
 A shaped signal has less energy for the same grid spacing, by
 10 log10(5 / (1 + 8p)) dB (1.79 dB at W = 37, N = 128), and the estimator
