@@ -44,7 +44,8 @@ Units
    * - ``nyk_cpr_rotate``
      - Delay of the oscillator output to the estimate, rotation by P and K,
        saturation, the lookahead with its quadrant fix, marks and ACQUIRED,
-       output register
+       output register. The symbols of the delay and of the lookahead wait in
+       rings written in place, and only their valids are shifted
    * - ``nyk_cpr_frame``
      - Hard decisions and soft values, pattern distances at both slot
        offsets, control-word reading with CRC-16 (``nyk_crc16``), hunt,

@@ -694,7 +694,9 @@ K, and the beats from d - 28 on carry the fix in K instead. Every beat
 therefore takes each fix exactly once, and no beat before the header takes
 it. Because F is compared as a sum, a fix taken twice is found as well. The
 strengthening assertions hold the watched beat's valid, enable, data, coarse
-turn and running fix at every stage it passes.
+turn and running fix at every stage it passes. In the unit's two rings they
+hold its enable and data in the entry it was written to, with each pointer
+one-hot and as many entries on from that entry as cycles have passed.
 
 Tracker corrections
 ~~~~~~~~~~~~~~~~~~~
@@ -769,6 +771,9 @@ reports the proof as undecided, which ``make formal`` counts as a failure.
        out, slot 1 fixed in a header starting in slot 2
      - the induction fails on the running fix. BMC without the
        strengthening finds a wrong output beat at step 59 for each
+   * - ``cpr_boundary``
+     - the ring before the estimate or the lookahead's ring one entry short
+     - the induction fails on the ring's pointer
    * - ``cpr_frame_fix``
      - fix on a failed confirmation, known position one beat late, slip
        corrected with CORRECT off, search without the 16-beat step, wrong

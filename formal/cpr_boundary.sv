@@ -195,11 +195,79 @@ module nyk_cpr_boundary_formal (
 
   // INDUCTION STRENGTHENING
   // The watched beat is at stage age + 6 of the unit, so each stage's
-  // registers hold its valid, enable, coarse turn, data and fix so far.
+  // registers hold its valid, enable, coarse turn, data and fix so far. In
+  // the two rings the beat's enable and data stay in the entry that was
+  // written when it arrived, and the pointers move on by one entry a cycle.
   localparam FIRST_DELAY = NCO + 1;
   localparam FIRST_FIX = PHASE + 1;
   localparam HEADER_BASE = ROTATED + 1;
   localparam LAST_FIX = `NYK_CPR_STAGE_FIX;
+  localparam DELAY_RING = PHASE - NCO - 1;
+  localparam LOOKAHEAD_RING = LAST_FIX - HEADER_BASE;
+  localparam NCO_BEAT_W = `NYK_CPR_NCO_BEAT_W;
+
+  reg [DELAY_RING-1:0] delay_entry;
+  reg [LOOKAHEAD_RING-1:0] lookahead_entry;
+
+  always @(posedge clk) begin
+    if (!watching && watch) delay_entry <= dut.delay_pointer_reg;
+    if (watching && age == CAPTURE) lookahead_entry <= dut.lookahead.ring_pointer_reg;
+  end
+
+  // A pointer turned on by up to one full turn
+  wire [2*DELAY_RING-1:0] delay_turned = {delay_entry, delay_entry} << age;
+  wire [2*LOOKAHEAD_RING-1:0] lookahead_turned = {lookahead_entry, lookahead_entry} << (age - CAPTURE);
+  wire [DELAY_RING-1:0] delay_pointer = delay_turned[2*DELAY_RING-1:DELAY_RING];
+  wire [LOOKAHEAD_RING-1:0] lookahead_pointer = lookahead_turned[2*LOOKAHEAD_RING-1:LOOKAHEAD_RING];
+
+  function one_hot;
+    input [63:0] bits;
+    input integer width;
+    integer bit_index;
+    integer count;
+    begin
+      count = 0;
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        if (bit_index < width && bits[bit_index]) count = count + 1;
+      end
+      one_hot = (count == 1);
+    end
+  endfunction
+
+  always @(*) begin
+    if (started) begin
+      assert (one_hot({{(64 - DELAY_RING) {1'b0}}, dut.delay_pointer_reg}, DELAY_RING));
+      assert (one_hot({{(64 - LOOKAHEAD_RING) {1'b0}}, dut.lookahead.ring_pointer_reg},
+                      LOOKAHEAD_RING));
+    end
+  end
+
+  integer entry;
+
+  always @(*) begin
+    if (watching && !rst && age <= DELAY_RING) begin
+      assert (dut.delay_pointer_reg == delay_pointer);
+      for (entry = 0; entry < DELAY_RING; entry = entry + 1) begin
+        if (delay_entry[entry]) begin
+          assert (dut.delay_ring_reg[entry][NCO_BEAT_W] == watch_enable);
+        end
+      end
+    end
+    if (watching && !rst && age == READ_K) begin
+      assert (dut.delay_reg[NCO_BEAT_W] == watch_enable);
+    end
+    if (watching && !rst && age > CAPTURE && age <= CAPTURE + LOOKAHEAD_RING) begin
+      assert (dut.lookahead.ring_pointer_reg == lookahead_pointer);
+      for (entry = 0; entry < LOOKAHEAD_RING; entry = entry + 1) begin
+        if (lookahead_entry[entry]) begin
+          assert (dut.lookahead.ring_reg[entry] == {watch_enable, rotated});
+        end
+      end
+    end
+    if (watching && !rst && age == LAST_FIX - NCO) begin
+      assert (dut.lookahead.leave_reg == {watch_enable, rotated});
+    end
+  end
 
   genvar stage;
   generate
@@ -207,7 +275,6 @@ module nyk_cpr_boundary_formal (
       always @(*) begin
         if (watching && age == stage - NCO && !rst) begin
           assert (dut.delay_valid_reg[stage] == watch_valid);
-          assert (dut.delay_enable_reg[stage] == watch_enable);
         end
       end
     end
@@ -216,8 +283,6 @@ module nyk_cpr_boundary_formal (
       always @(*) begin
         if (watching && age == stage - NCO && !rst) begin
           assert (dut.lookahead.valid_reg[stage] == watch_valid);
-          assert (dut.lookahead.enable_reg[stage] == watch_enable);
-          assert (dut.lookahead.data_reg[stage] == rotated);
         end
       end
     end

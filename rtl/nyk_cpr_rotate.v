@@ -51,6 +51,8 @@ module nyk_cpr_rotate (
   localparam SCALED_W = SUM_W - FRACTION_W;
   localparam FIRST_DELAY = `NYK_CPR_STAGE_NCO + 1;
   localparam LAST_DELAY = `NYK_CPR_STAGE_PHASE;
+  localparam DELAY_RING = LAST_DELAY - FIRST_DELAY;  // one less than the delay, for the read register
+  localparam DELAY_W = NCO_BEAT_W + 1;  // enable and the beat
   localparam [SUM_W-1:0] ROUNDING = 1 << (FRACTION_W - 1);
   localparam [ANGLE_W-1:0] ANGLE_OFFSET = 6'd56;  // -8 modulo 64
   localparam signed [SCALED_W-1:0] SCALED_MAX = `NYK_CPR_SYM_MAX;
@@ -90,19 +92,17 @@ module nyk_cpr_rotate (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DELAY TO THE PHASE ESTIMATE
-  reg [NCO_BEAT_W-1:0] delay_data_reg[FIRST_DELAY:LAST_DELAY];
-  reg delay_enable_reg[FIRST_DELAY:LAST_DELAY];
+  // The beat waits in a ring written in place with a registered read, because
+  // a shift line needs hold buffers on every stage. The entry at the pointer
+  // is read in the cycle before it is overwritten, so the ring holds one beat
+  // less than the delay. Only the valid, which is reset, is shifted.
   reg delay_valid_reg[FIRST_DELAY:LAST_DELAY];
+  reg [DELAY_RING-1:0] delay_pointer_reg;  // one-hot
+  reg [DELAY_W-1:0] delay_ring_reg[0:DELAY_RING-1];
+  reg [DELAY_W-1:0] delay_word;
+  reg [DELAY_W-1:0] delay_reg;
   integer stage;
-
-  always @(posedge clk) begin
-    delay_data_reg[FIRST_DELAY]   <= nco_data;
-    delay_enable_reg[FIRST_DELAY] <= nco_enable;
-    for (stage = FIRST_DELAY + 1; stage <= LAST_DELAY; stage = stage + 1) begin
-      delay_data_reg[stage]   <= delay_data_reg[stage-1];
-      delay_enable_reg[stage] <= delay_enable_reg[stage-1];
-    end
-  end
+  integer entry;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -117,9 +117,28 @@ module nyk_cpr_rotate (
     end
   end
 
-  wire [NCO_BEAT_W-1:0] estimate_data = delay_data_reg[LAST_DELAY];
-  wire estimate_enable = delay_enable_reg[LAST_DELAY];
+  always @(*) begin
+    delay_word = {DELAY_W{1'b0}};
+    for (entry = 0; entry < DELAY_RING; entry = entry + 1) begin
+      delay_word = delay_word | ({DELAY_W{delay_pointer_reg[entry]}} & delay_ring_reg[entry]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < DELAY_RING; entry = entry + 1) begin
+      if (delay_pointer_reg[entry]) delay_ring_reg[entry] <= {nco_enable, nco_data};
+    end
+    delay_reg <= delay_word;
+  end
+
+  always @(posedge clk) begin
+    if (rst) delay_pointer_reg <= {{(DELAY_RING - 1) {1'b0}}, 1'b1};
+    else delay_pointer_reg <= {delay_pointer_reg[DELAY_RING-2:0], delay_pointer_reg[DELAY_RING-1]};
+  end
+
   wire estimate_valid = delay_valid_reg[LAST_DELAY];
+  wire estimate_enable = delay_reg[NCO_BEAT_W];
+  wire [NCO_BEAT_W-1:0] estimate_data = delay_reg[NCO_BEAT_W-1:0];
 
   // ANGLE
   wire [ANGLE_W-1:0] angle_x = phase_x[ANGLE_W-1:0] + {quadrant_x, {FINE_W{1'b0}}} + ANGLE_OFFSET;

@@ -40,6 +40,8 @@ module nyk_cpr_rotate_fix (
   // A decision held in d - 1 is registered, and header_age counts from h + 32 to
   // d - 1, so in cycle d beat h is at stage header_age + HEADER_BASE.
   localparam HEADER_BASE = ROTATED + 1;
+  localparam RING = LAST_FIX - HEADER_BASE;  // one less than the lookahead, for the read register
+  localparam RING_W = BEAT_W + 1;  // enable and the beat
 
   // DECISION REGISTER
   reg take_reg[FIRST_FIX:LAST_FIX];  // the beat is from the header's first beat on
@@ -113,9 +115,7 @@ module nyk_cpr_rotate_fix (
   end
 
   // LOOKAHEAD
-  reg [BEAT_W-1:0] data_reg[HEADER_BASE:LAST_FIX];
   reg valid_reg[HEADER_BASE:LAST_FIX];
-  reg enable_reg[HEADER_BASE:LAST_FIX];
   reg [USER_W-1:0] user_reg[HEADER_BASE:LAST_FIX];
   reg [FIX_W-1:0] fix_reg[FIRST_FIX+1:LAST_FIX];
 
@@ -170,13 +170,9 @@ module nyk_cpr_rotate_fix (
   wire [USER_W-1:0] entry_user = {{(USER_W - 1) {1'b0}}, acquired_next};
 
   always @(posedge clk) begin
-    data_reg[HEADER_BASE]   <= rot_data;
-    enable_reg[HEADER_BASE] <= rot_enable;
-    user_reg[HEADER_BASE]   <= entry_user;
+    user_reg[HEADER_BASE] <= entry_user;
     for (stage = HEADER_BASE + 1; stage <= LAST_FIX; stage = stage + 1) begin
-      data_reg[stage]   <= data_reg[stage-1];
-      enable_reg[stage] <= enable_reg[stage-1];
-      user_reg[stage]   <= user_now[stage-1];
+      user_reg[stage] <= user_now[stage-1];
     end
     for (stage = FIRST_FIX + 1; stage <= LAST_FIX; stage = stage + 1) begin
       fix_reg[stage] <= fix_now[stage-1];
@@ -196,11 +192,39 @@ module nyk_cpr_rotate_fix (
     end
   end
 
+  // SYMBOL RING
+  // The symbols wait in a ring written in place, as the oscillator output
+  // does in the rotator, and only the leaving beat is read.
+  reg [RING-1:0] ring_pointer_reg;  // one-hot
+  reg [RING_W-1:0] ring_reg[0:RING-1];
+  reg [RING_W-1:0] ring_word;
+  reg [RING_W-1:0] leave_reg;
+  integer entry;
+
+  always @(*) begin
+    ring_word = {RING_W{1'b0}};
+    for (entry = 0; entry < RING; entry = entry + 1) begin
+      ring_word = ring_word | ({RING_W{ring_pointer_reg[entry]}} & ring_reg[entry]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < RING; entry = entry + 1) begin
+      if (ring_pointer_reg[entry]) ring_reg[entry] <= {rot_enable, rot_data};
+    end
+    leave_reg <= ring_word;
+  end
+
+  always @(posedge clk) begin
+    if (rst) ring_pointer_reg <= {{(RING - 1) {1'b0}}, 1'b1};
+    else ring_pointer_reg <= {ring_pointer_reg[RING-2:0], ring_pointer_reg[RING-1]};
+  end
+
   // FIX AND OUTPUT REGISTER
   // A beat with ENABLE 0 takes no fix and no sideband. An invalid beat leaves as zero.
   wire fix_valid = valid_reg[LAST_FIX];
-  wire fix_enable = enable_reg[LAST_FIX];
-  wire [BEAT_W-1:0] fix_data = data_reg[LAST_FIX];
+  wire fix_enable = leave_reg[BEAT_W];
+  wire [BEAT_W-1:0] fix_data = leave_reg[BEAT_W-1:0];
   wire [FIX_W-1:0] fix_turns = fix_enable ? fix_now[LAST_FIX] : {FIX_W{1'b0}};
   wire [BEAT_W-1:0] fixed_data;
 
