@@ -299,5 +299,59 @@ search (6 to the beat metric, 8 of window lookahead, 3 of adder tree and 4
 of argmin), 1 of unwrap, 4 of rotation, 31 of lookahead and 1 of output
 register. The tracker decides 7 cycles after the header's last beat is held
 on ``rot_data``, so a header may span 23 cycles from its first to its last
-beat and still be corrected from its first symbol. The widest adds are the 22-bit accumulator and frequency word, and
-the multipliers are 9 x 10 bits (oscillator) and 9 x 9 bits (rotator).
+beat and still be corrected from its first symbol. The widest adds are the
+22-bit accumulator and frequency word, and the multipliers are 9 x 10 bits
+(oscillator) and 9 x 9 bits (rotator).
+
+No stage holds a constant or table product together with the adds that
+follow it. In the phase search each constant product is registered as the
+sum of its added shifted copies and the sum of its subtracted ones, and the
+test rotation subtracts them. In the rotator the angle and its table entry
+are formed in one cycle, so that each product can take two. These are the
+stages of the phase search up to its beat metric and of the rotation, with
+the cycle in which each holds beat c:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Registered
+   * - c+7
+     - ``nyk_cpr_bps``
+     - The symbol pair (``pair_reg``)
+   * - c+8
+     - ``nyk_cpr_bps``
+     - Each constant product as its added and subtracted parts
+   * - c+9
+     - ``nyk_cpr_bps``
+     - The 16 test rotations, rounded (``behind_reg``, ``ahead_reg``)
+   * - c+10
+     - ``nyk_cpr_bps``
+     - The clipped errors
+   * - c+11
+     - ``nyk_cpr_bps``
+     - The symbol metrics
+   * - c+12
+     - ``nyk_cpr_bps``
+     - The beat metric
+   * - c+28
+     - ``nyk_cpr_rotate``
+     - The oscillator output read from the delay ring (``delay_reg``), with
+       P and K on the ports
+   * - c+29
+     - ``nyk_cpr_rotate``
+     - The table entries C and S of a = (P + 16K - 8) mod 64 and the
+       quarter turns a >> 4 (``lookup_*_reg``)
+   * - c+30
+     - ``nyk_cpr_rotate``
+     - The partial products by the high five and the low four bits of C
+       and S (``high_*_reg``, ``low_*_reg``)
+   * - c+31
+     - ``nyk_cpr_rotate``
+     - The rounded sums, scaled by 1/256 (``scaled_i_reg``,
+       ``scaled_q_reg``)
+   * - c+32
+     - ``nyk_cpr_rotate``
+     - The symbols saturated to -127..127 and turned (``symbol_reg``, on
+       ``rot_data``)

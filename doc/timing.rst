@@ -416,12 +416,14 @@ Carrier-phase recovery
 
 ``make synth-cpr`` synthesizes ``nyk_cpr`` (``rtl/nyk_cpr.f``) into
 ``build/synth_cpr`` with the same script, libraries and constraints as the
-codec, and keeps its six units as modules of their own. The block meets
-600 MHz by the layout estimate, with 1 ps to spare over the whole design.
-Its latest path runs in ``nyk_cpr_rotate``, from ``lookup_y_reg[10]``
-through the rotation table product to ``g_slot[1].product_xc_reg[17]``.
-These are the figures of the RTL with the frame tracker fix. Synthesis took
-23 s and 17 s of CPU time, in 222 MB.
+codec, and keeps its six units as modules of their own. These are the
+figures of the RTL with the rotator's rings and the split table products
+(below). By the layout estimate the block misses 600 MHz by 2 ps over the
+whole design, on the frequency loop of ``nyk_cpr_phase``
+(``frequency_reg[0]`` to ``frequency_reg[7]``, a 22-bit add and its
+clamp). That path is unchanged, and within its own unit it meets by
++6.9 ps. It is timed again in the whole design with the longer wires of a
+larger die. Synthesis took 20 s of CPU time, in 241 MB.
 
 .. list-table::
    :header-rows: 1
@@ -439,11 +441,11 @@ These are the figures of the RTL with the frame tracker fix. Synthesis took
      - +10.1
      - ``sine_odd_table.value[1]`` to ``g_slot[2].product_is_reg[17]``
    * - ``nyk_cpr_bps`` (each of two)
-     - 26,750
-     - 6,452
-     - 4,219
-     - +23.4
-     - ``u_argmin.node_index_reg[1][1]`` to its port ``estimate[1]``
+     - 26,798
+     - 6,114
+     - 4,182
+     - +13.5
+     - ``g_step[7]`` ``x_cosine_added_reg[3]`` to its ``behind_reg[9]``
    * - ``nyk_cpr_phase``
      - 660
      - 147
@@ -451,16 +453,16 @@ These are the figures of the RTL with the frame tracker fix. Synthesis took
      - +6.9
      - ``frequency_reg[0]`` to ``frequency_reg[3]``
    * - ``nyk_cpr_rotate``
-     - 9,347
-     - 4,774
-     - 1,922
-     - +1.1
-     - ``lookup_y_reg[10]`` to ``g_slot[1].product_xc_reg[17]``
+     - 18,504
+     - 4,977
+     - 2,815
+     - +3.5
+     - ``rst`` to its port ``m_sym_data[39]``
    * - ``nyk_cpr_frame``
-     - 7,528
+     - 7,550
      - 1,996
      - 1,203
-     - +64.3
+     - +62.6
      - ``u_track.event_found`` to its port
    * - ``nyk_cpr_csr``
      - 2,754
@@ -469,22 +471,41 @@ These are the figures of the RTL with the frame tracker fix. Synthesis took
      - +3.4
      - ``threshold_reg[1]`` to its port ``threshold[1]``
    * - Top (``nyk_cpr``)
-     - 78,186
-     - 21,202
-     - 12,711
-     - +1
-     - in ``nyk_cpr_rotate``, as above
+     - 87,461
+     - 20,729
+     - 13,529
+     - -2
+     - in ``nyk_cpr_phase``, as above
 
-The first run, on the RTL before the frame tracker fix, gave 77,736 cells,
-21,174 registers and 12,658 um2, and met the clock by the same 1 ps on the
-same path. The fix added 455 cells and 28 registers to ``nyk_cpr_frame``.
+The synthesis trades any time to spare for area, so most units end a few
+picoseconds above zero whatever their depth. The paths of the release from
+the rotation tables into the multipliers are now split:
 
-Both runs also report a worst slack of about -203 ps and a total negative
-slack of about -56,900 ps in ``results.txt`` and ``paths.txt``, on
-``lookup_x_reg[10]`` to ``g_slot[0].product_yc_reg[17]`` in the rotator.
-These figures time the netlist as written, with ideal clocks, wires by
-fan-out and no buffering, so they only rank paths, as for the codec. The
-figure that counts before layout is the estimate above, which is positive.
+* The rotator forms the angle and its table entry in one cycle and
+  registers each product as two partial products, by the high five and the
+  low four bits of the entry, which the next stage adds. Its latest path
+  from the table runs to ``g_slot[3].high_xc_reg[13]``.
+* The phase search registers each constant product as the sums of its
+  added and of its subtracted shifted copies, and the test rotation
+  subtracts them. The latest paths of the unit now end in ``behind_reg``.
+
+In ``paths.txt`` and ``endpoints.txt``, which time the netlist as written,
+the rotator's path from its table registers went from -203 ps to -82 ps.
+The phase search's paths from ``pair_reg`` were outside the 200 worst in
+the release run but at -133 ps in a run of the same phase search beside the
+rotator's rings, so these reports move by tens of picoseconds between runs.
+They are now outside the 200 worst (above -52 ps). The worst of those
+reports is -138 ps, from the oscillator's sine table to
+``g_slot[1].product_ic_reg[17]``, which was -135 ps in the release.
+
+The release RTL gave 78,186 cells, 21,202 registers and 12,711 um2, and met
+the clock by 1 ps on ``lookup_y_reg[10]`` to
+``g_slot[1].product_xc_reg[17]`` in the rotator. The rings of the rotator
+add 9,100 cells and 890 um2, because every ring bit holds its value through
+a multiplexer and an inverter, and the ring is read through a one-hot
+AND-OR tree. Splitting the constant products of the phase search took 338
+registers off each instance, since the synthesis shares the registers of
+equal partial sums.
 
 After layout every unit meets setup and hold at both corners
 (``make pnr-cpr``, ``doc/layout.rst``). Over the six units the worst setup

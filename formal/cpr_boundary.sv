@@ -180,8 +180,8 @@ module nyk_cpr_boundary_formal (
   // K READ BY THE BEAT
   always @(*) begin
     if (watching && age == TURNED && !rst) begin
-      assert (dut.product_turn_x_reg == turn_x);
-      assert (dut.product_turn_y_reg == turn_y);
+      assert (dut.sum_turn_x_reg == turn_x);
+      assert (dut.sum_turn_y_reg == turn_y);
     end
   end
 
@@ -300,15 +300,15 @@ module nyk_cpr_boundary_formal (
     if (watching && !rst) begin
       assert (age >= 7'd1 && age <= LEAVE);
       if (age == READ_K + 1) begin
-        assert (dut.angle_valid_reg == watch_valid && dut.angle_enable_reg == watch_enable);
-        assert (dut.angle_x_reg[5:4] == turn_x && dut.angle_y_reg[5:4] == turn_y);
-      end
-      if (age == READ_K + 2) begin
         assert (dut.lookup_valid_reg == watch_valid && dut.lookup_enable_reg == watch_enable);
         assert (dut.lookup_turn_x_reg == turn_x && dut.lookup_turn_y_reg == turn_y);
       end
+      if (age == READ_K + 2) begin
+        assert (dut.partial_valid_reg == watch_valid && dut.partial_enable_reg == watch_enable);
+        assert (dut.partial_turn_x_reg == turn_x && dut.partial_turn_y_reg == turn_y);
+      end
       if (age == TURNED) begin
-        assert (dut.product_valid_reg == watch_valid && dut.product_enable_reg == watch_enable);
+        assert (dut.sum_valid_reg == watch_valid && dut.sum_enable_reg == watch_enable);
       end
       if (age == CAPTURE) begin
         assert (dut.rotated_valid_reg == watch_valid && dut.rotated_enable_reg == watch_enable);

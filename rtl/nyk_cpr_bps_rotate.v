@@ -8,7 +8,7 @@ module nyk_cpr_bps_rotate #(
 ) (
     input wire clk,
     input wire [`NYK_CPR_PAIR_W-1:0] pair_data,  // held in c+7
-    output wire [(MIRRORED+1)*`NYK_CPR_TEST_PAIR_W-1:0] rotated  // held in c+8, negative angle low
+    output wire [(MIRRORED+1)*`NYK_CPR_TEST_PAIR_W-1:0] rotated  // held in c+9, negative angle low
 );
 
   localparam SYMBOLS = 2;
@@ -51,25 +51,20 @@ module nyk_cpr_bps_rotate #(
   localparam [DIGITS-1:0] SINE_ADDED = signed_digits(SINE, 0);
   localparam [DIGITS-1:0] SINE_SUBTRACTED = signed_digits(SINE, 1);
 
-  // Constant product as one sum of shifted copies, with the subtracted
-  // copies gathered so that only one subtraction is left.
-  function [PRODUCT_W-1:0] multiply;
+  // Sum of the shifted copies of a factor at the given digits. A constant
+  // product is the sum at its added digits less the sum at its subtracted
+  // digits, and the difference is left to the next stage.
+  function [PRODUCT_W-1:0] shifted_sum;
     input [NCO_W-1:0] factor;
-    input [DIGITS-1:0] added;
-    input [DIGITS-1:0] subtracted;
+    input [DIGITS-1:0] digits;
     reg [PRODUCT_W-1:0] extended;
-    reg [PRODUCT_W-1:0] added_sum;
-    reg [PRODUCT_W-1:0] subtracted_sum;
     integer position;
     begin
       extended = {{(PRODUCT_W - NCO_W) {factor[NCO_W-1]}}, factor};
-      added_sum = {PRODUCT_W{1'b0}};
-      subtracted_sum = {PRODUCT_W{1'b0}};
+      shifted_sum = {PRODUCT_W{1'b0}};
       for (position = 0; position < DIGITS; position = position + 1) begin
-        if (added[position]) added_sum = added_sum + (extended << position);
-        if (subtracted[position]) subtracted_sum = subtracted_sum + (extended << position);
+        if (digits[position]) shifted_sum = shifted_sum + (extended << position);
       end
-      multiply = added_sum - subtracted_sum;
     end
   endfunction
 
@@ -89,36 +84,54 @@ module nyk_cpr_bps_rotate #(
       wire [NCO_W-1:0] y = pair_data[symbol*NCO_SLOT_W+NCO_W+:NCO_W];
 
       // PRODUCTS
-      reg [PRODUCT_W-1:0] x_cosine_reg;
-      reg [PRODUCT_W-1:0] y_cosine_reg;
-      wire [PRODUCT_W-1:0] x_sine;
-      wire [PRODUCT_W-1:0] y_sine;
+      // Each product is held as its added and subtracted parts, and the
+      // subtraction joins the sums of the next stage.
+      reg [PRODUCT_W-1:0] x_cosine_added_reg;
+      reg [PRODUCT_W-1:0] x_cosine_subtracted_reg;
+      reg [PRODUCT_W-1:0] y_cosine_added_reg;
+      reg [PRODUCT_W-1:0] y_cosine_subtracted_reg;
+      wire [PRODUCT_W-1:0] x_sine_added;
+      wire [PRODUCT_W-1:0] x_sine_subtracted;
+      wire [PRODUCT_W-1:0] y_sine_added;
+      wire [PRODUCT_W-1:0] y_sine_subtracted;
 
       always @(posedge clk) begin
-        x_cosine_reg <= multiply(x, COSINE_ADDED, COSINE_SUBTRACTED);
-        y_cosine_reg <= multiply(y, COSINE_ADDED, COSINE_SUBTRACTED);
+        x_cosine_added_reg <= shifted_sum(x, COSINE_ADDED);
+        x_cosine_subtracted_reg <= shifted_sum(x, COSINE_SUBTRACTED);
+        y_cosine_added_reg <= shifted_sum(y, COSINE_ADDED);
+        y_cosine_subtracted_reg <= shifted_sum(y, COSINE_SUBTRACTED);
       end
 
       if (SINE == COSINE) begin : g_shared
-        assign x_sine = x_cosine_reg;
-        assign y_sine = y_cosine_reg;
+        assign x_sine_added = x_cosine_added_reg;
+        assign x_sine_subtracted = x_cosine_subtracted_reg;
+        assign y_sine_added = y_cosine_added_reg;
+        assign y_sine_subtracted = y_cosine_subtracted_reg;
       end else begin : g_own
-        reg [PRODUCT_W-1:0] x_sine_reg;
-        reg [PRODUCT_W-1:0] y_sine_reg;
+        reg [PRODUCT_W-1:0] x_sine_added_reg;
+        reg [PRODUCT_W-1:0] x_sine_subtracted_reg;
+        reg [PRODUCT_W-1:0] y_sine_added_reg;
+        reg [PRODUCT_W-1:0] y_sine_subtracted_reg;
 
         always @(posedge clk) begin
-          x_sine_reg <= multiply(x, SINE_ADDED, SINE_SUBTRACTED);
-          y_sine_reg <= multiply(y, SINE_ADDED, SINE_SUBTRACTED);
+          x_sine_added_reg <= shifted_sum(x, SINE_ADDED);
+          x_sine_subtracted_reg <= shifted_sum(x, SINE_SUBTRACTED);
+          y_sine_added_reg <= shifted_sum(y, SINE_ADDED);
+          y_sine_subtracted_reg <= shifted_sum(y, SINE_SUBTRACTED);
         end
 
-        assign x_sine = x_sine_reg;
-        assign y_sine = y_sine_reg;
+        assign x_sine_added = x_sine_added_reg;
+        assign x_sine_subtracted = x_sine_subtracted_reg;
+        assign y_sine_added = y_sine_added_reg;
+        assign y_sine_subtracted = y_sine_subtracted_reg;
       end
 
       // NEGATIVE ANGLE
-      wire [  PRODUCT_W-1:0] u_behind = x_cosine_reg + y_sine + ROUND;
-      wire [  PRODUCT_W-1:0] v_behind = y_cosine_reg - x_sine + ROUND;
-      reg  [TEST_SLOT_W-1:0] behind_reg;
+      wire [PRODUCT_W-1:0] u_behind = x_cosine_added_reg + y_sine_added + ROUND -
+          x_cosine_subtracted_reg - y_sine_subtracted;
+      wire [PRODUCT_W-1:0] v_behind = y_cosine_added_reg + x_sine_subtracted + ROUND -
+          y_cosine_subtracted_reg - x_sine_added;
+      reg [TEST_SLOT_W-1:0] behind_reg;
 
       always @(posedge clk) begin
         behind_reg <= {scaled(v_behind), scaled(u_behind)};
@@ -128,9 +141,11 @@ module nyk_cpr_bps_rotate #(
 
       // POSITIVE ANGLE
       if (MIRRORED != 0) begin : g_ahead
-        wire [  PRODUCT_W-1:0] u_ahead = x_cosine_reg - y_sine + ROUND;
-        wire [  PRODUCT_W-1:0] v_ahead = y_cosine_reg + x_sine + ROUND;
-        reg  [TEST_SLOT_W-1:0] ahead_reg;
+        wire [PRODUCT_W-1:0] u_ahead = x_cosine_added_reg + y_sine_subtracted + ROUND -
+            x_cosine_subtracted_reg - y_sine_added;
+        wire [PRODUCT_W-1:0] v_ahead = y_cosine_added_reg + x_sine_added + ROUND -
+            y_cosine_subtracted_reg - x_sine_subtracted;
+        reg [TEST_SLOT_W-1:0] ahead_reg;
 
         always @(posedge clk) begin
           ahead_reg <= {scaled(v_ahead), scaled(u_ahead)};

@@ -48,6 +48,10 @@ module nyk_cpr_rotate (
   localparam FRACTION_W = ROT_W - 1;  // the table's 256 stands for one
   localparam PRODUCT_W = NCO_W + ROT_W + 1;
   localparam SUM_W = PRODUCT_W + 1;
+  localparam LOW_W = 4;  // table bits of the low partial product
+  localparam HIGH_W = ROT_W - LOW_W;
+  localparam HIGH_PRODUCT_W = NCO_W + HIGH_W + 1;
+  localparam LOW_PRODUCT_W = NCO_W + LOW_W + 1;
   localparam SCALED_W = SUM_W - FRACTION_W;
   localparam FIRST_DELAY = `NYK_CPR_STAGE_NCO + 1;
   localparam LAST_DELAY = `NYK_CPR_STAGE_PHASE;
@@ -82,6 +86,16 @@ module nyk_cpr_rotate (
         4'd14: fine_rotation = {9'd50, 9'd251};
         default: fine_rotation = {9'd25, 9'd255};
       endcase
+    end
+  endfunction
+
+  // Product from its two partial products
+  function signed [SUM_W-1:0] whole_product;
+    input [HIGH_PRODUCT_W-1:0] high;
+    input [LOW_PRODUCT_W-1:0] low;
+    begin
+      whole_product = {{(SUM_W - HIGH_PRODUCT_W - LOW_W) {high[HIGH_PRODUCT_W-1]}}, high, {LOW_W{1'b0}}} +
+          {{(SUM_W - LOW_PRODUCT_W) {low[LOW_PRODUCT_W-1]}}, low};
     end
   endfunction
 
@@ -140,31 +154,14 @@ module nyk_cpr_rotate (
   wire estimate_enable = delay_reg[NCO_BEAT_W];
   wire [NCO_BEAT_W-1:0] estimate_data = delay_reg[NCO_BEAT_W-1:0];
 
-  // ANGLE
-  wire [ANGLE_W-1:0] angle_x = phase_x[ANGLE_W-1:0] + {quadrant_x, {FINE_W{1'b0}}} + ANGLE_OFFSET;
-  wire [ANGLE_W-1:0] angle_y = phase_y[ANGLE_W-1:0] + {quadrant_y, {FINE_W{1'b0}}} + ANGLE_OFFSET;
+  // ANGLE AND TABLE LOOKUP
+  // The angle and its table entry are formed in one cycle, which leaves a
+  // cycle for the products to be split in two.
+  wire [ANGLE_W-1:0] sum_angle_x = phase_x[ANGLE_W-1:0] + {quadrant_x, {FINE_W{1'b0}}} + ANGLE_OFFSET;
+  wire [ANGLE_W-1:0] sum_angle_y = phase_y[ANGLE_W-1:0] + {quadrant_y, {FINE_W{1'b0}}} + ANGLE_OFFSET;
+  wire [ANGLE_W-1:0] angle_x = estimate_enable ? sum_angle_x : {ANGLE_W{1'b0}};
+  wire [ANGLE_W-1:0] angle_y = estimate_enable ? sum_angle_y : {ANGLE_W{1'b0}};
 
-  reg [NCO_BEAT_W-1:0] angle_data_reg;
-  reg angle_valid_reg;
-  reg angle_enable_reg;
-  reg [ANGLE_W-1:0] angle_x_reg;
-  reg [ANGLE_W-1:0] angle_y_reg;
-
-  always @(posedge clk) begin
-    if (rst) angle_valid_reg <= 1'b0;
-    else angle_valid_reg <= estimate_valid;
-    angle_data_reg   <= estimate_data;
-    angle_enable_reg <= estimate_enable;
-    if (estimate_enable) begin
-      angle_x_reg <= angle_x;
-      angle_y_reg <= angle_y;
-    end else begin
-      angle_x_reg <= {ANGLE_W{1'b0}};
-      angle_y_reg <= {ANGLE_W{1'b0}};
-    end
-  end
-
-  // TABLE LOOKUP
   reg [NCO_BEAT_W-1:0] lookup_data_reg;
   reg lookup_valid_reg;
   reg lookup_enable_reg;
@@ -175,35 +172,44 @@ module nyk_cpr_rotate (
 
   always @(posedge clk) begin
     if (rst) lookup_valid_reg <= 1'b0;
-    else lookup_valid_reg <= angle_valid_reg;
-    lookup_data_reg   <= angle_data_reg;
-    lookup_enable_reg <= angle_enable_reg;
-    lookup_x_reg      <= fine_rotation(angle_x_reg[FINE_W-1:0]);
-    lookup_y_reg      <= fine_rotation(angle_y_reg[FINE_W-1:0]);
-    lookup_turn_x_reg <= angle_x_reg[ANGLE_W-1:FINE_W];
-    lookup_turn_y_reg <= angle_y_reg[ANGLE_W-1:FINE_W];
+    else lookup_valid_reg <= estimate_valid;
+    lookup_data_reg   <= estimate_data;
+    lookup_enable_reg <= estimate_enable;
+    lookup_x_reg      <= fine_rotation(angle_x[FINE_W-1:0]);
+    lookup_y_reg      <= fine_rotation(angle_y[FINE_W-1:0]);
+    lookup_turn_x_reg <= angle_x[ANGLE_W-1:FINE_W];
+    lookup_turn_y_reg <= angle_y[ANGLE_W-1:FINE_W];
   end
 
   // CONTROL ALONG THE ARITHMETIC
-  reg product_valid_reg;
-  reg product_enable_reg;
-  reg [QUAD_W-1:0] product_turn_x_reg;
-  reg [QUAD_W-1:0] product_turn_y_reg;
+  reg partial_valid_reg;
+  reg partial_enable_reg;
+  reg [QUAD_W-1:0] partial_turn_x_reg;
+  reg [QUAD_W-1:0] partial_turn_y_reg;
+  reg sum_valid_reg;
+  reg sum_enable_reg;
+  reg [QUAD_W-1:0] sum_turn_x_reg;
+  reg [QUAD_W-1:0] sum_turn_y_reg;
   reg rotated_valid_reg;
   reg rotated_enable_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      product_valid_reg <= 1'b0;
+      partial_valid_reg <= 1'b0;
+      sum_valid_reg <= 1'b0;
       rotated_valid_reg <= 1'b0;
     end else begin
-      product_valid_reg <= lookup_valid_reg;
-      rotated_valid_reg <= product_valid_reg;
+      partial_valid_reg <= lookup_valid_reg;
+      sum_valid_reg <= partial_valid_reg;
+      rotated_valid_reg <= sum_valid_reg;
     end
-    product_enable_reg <= lookup_enable_reg;
-    product_turn_x_reg <= lookup_turn_x_reg;
-    product_turn_y_reg <= lookup_turn_y_reg;
-    rotated_enable_reg <= product_enable_reg;
+    partial_enable_reg <= lookup_enable_reg;
+    partial_turn_x_reg <= lookup_turn_x_reg;
+    partial_turn_y_reg <= lookup_turn_y_reg;
+    sum_enable_reg <= partial_enable_reg;
+    sum_turn_x_reg <= partial_turn_x_reg;
+    sum_turn_y_reg <= partial_turn_y_reg;
+    rotated_enable_reg <= sum_enable_reg;
   end
 
   // ROTATION OF EACH SLOT
@@ -213,39 +219,62 @@ module nyk_cpr_rotate (
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       wire [2*ROT_W-1:0] fine = (slot % 2 == 0) ? lookup_x_reg : lookup_y_reg;
-      wire signed [ROT_W:0] cosine = {1'b0, fine[ROT_W+:ROT_W]};
-      wire signed [ROT_W:0] sine = {1'b0, fine[0+:ROT_W]};
+      wire [ROT_W-1:0] cosine = fine[ROT_W+:ROT_W];
+      wire [ROT_W-1:0] sine = fine[0+:ROT_W];
+      wire signed [HIGH_W:0] cosine_high = {1'b0, cosine[ROT_W-1:LOW_W]};
+      wire signed [HIGH_W:0] sine_high = {1'b0, sine[ROT_W-1:LOW_W]};
+      wire signed [LOW_W:0] cosine_low = {1'b0, cosine[LOW_W-1:0]};
+      wire signed [LOW_W:0] sine_low = {1'b0, sine[LOW_W-1:0]};
       wire signed [NCO_W-1:0] symbol_x = lookup_data_reg[slot*NCO_SLOT_W+:NCO_W];
       wire signed [NCO_W-1:0] symbol_y = lookup_data_reg[slot*NCO_SLOT_W+NCO_W+:NCO_W];
 
-      // Products
-      reg signed [PRODUCT_W-1:0] product_xc_reg;
-      reg signed [PRODUCT_W-1:0] product_ys_reg;
-      reg signed [PRODUCT_W-1:0] product_xs_reg;
-      reg signed [PRODUCT_W-1:0] product_yc_reg;
+      // Partial products by the high and low bits of the table entry
+      reg signed [HIGH_PRODUCT_W-1:0] high_xc_reg;
+      reg signed [HIGH_PRODUCT_W-1:0] high_ys_reg;
+      reg signed [HIGH_PRODUCT_W-1:0] high_xs_reg;
+      reg signed [HIGH_PRODUCT_W-1:0] high_yc_reg;
+      reg signed [LOW_PRODUCT_W-1:0] low_xc_reg;
+      reg signed [LOW_PRODUCT_W-1:0] low_ys_reg;
+      reg signed [LOW_PRODUCT_W-1:0] low_xs_reg;
+      reg signed [LOW_PRODUCT_W-1:0] low_yc_reg;
 
       always @(posedge clk) begin
-        product_xc_reg <= symbol_x * cosine;
-        product_ys_reg <= symbol_y * sine;
-        product_xs_reg <= symbol_x * sine;
-        product_yc_reg <= symbol_y * cosine;
+        high_xc_reg <= symbol_x * cosine_high;
+        high_ys_reg <= symbol_y * sine_high;
+        high_xs_reg <= symbol_x * sine_high;
+        high_yc_reg <= symbol_y * cosine_high;
+        low_xc_reg  <= symbol_x * cosine_low;
+        low_ys_reg  <= symbol_y * sine_low;
+        low_xs_reg  <= symbol_x * sine_low;
+        low_yc_reg  <= symbol_y * cosine_low;
       end
 
-      // Rounding and saturation
+      // Sums and rounding
       // The low bits of the sums are dropped by the shift.
+      wire signed [SUM_W-1:0] product_xc = whole_product(high_xc_reg, low_xc_reg);
+      wire signed [SUM_W-1:0] product_ys = whole_product(high_ys_reg, low_ys_reg);
+      wire signed [SUM_W-1:0] product_xs = whole_product(high_xs_reg, low_xs_reg);
+      wire signed [SUM_W-1:0] product_yc = whole_product(high_yc_reg, low_yc_reg);
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [SUM_W-1:0] sum_i = product_xc_reg - product_ys_reg + $signed(ROUNDING);
-      wire signed [SUM_W-1:0] sum_q = product_xs_reg + product_yc_reg + $signed(ROUNDING);
+      wire signed [SUM_W-1:0] sum_i = product_xc - product_ys + $signed(ROUNDING);
+      wire signed [SUM_W-1:0] sum_q = product_xs + product_yc + $signed(ROUNDING);
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [SCALED_W-1:0] scaled_i = sum_i[SUM_W-1:FRACTION_W];
-      wire signed [SCALED_W-1:0] scaled_q = sum_q[SUM_W-1:FRACTION_W];
-      wire [SYM_W-1:0] fine_i = (scaled_i > SCALED_MAX) ? SYM_MAX :
-          (scaled_i < SCALED_MIN) ? SYM_MIN : scaled_i[SYM_W-1:0];
-      wire [SYM_W-1:0] fine_q = (scaled_q > SCALED_MAX) ? SYM_MAX :
-          (scaled_q < SCALED_MIN) ? SYM_MIN : scaled_q[SYM_W-1:0];
+      reg signed [SCALED_W-1:0] scaled_i_reg;
+      reg signed [SCALED_W-1:0] scaled_q_reg;
+
+      always @(posedge clk) begin
+        scaled_i_reg <= sum_i[SUM_W-1:FRACTION_W];
+        scaled_q_reg <= sum_q[SUM_W-1:FRACTION_W];
+      end
+
+      // Saturation
+      wire [SYM_W-1:0] fine_i = (scaled_i_reg > SCALED_MAX) ? SYM_MAX :
+          (scaled_i_reg < SCALED_MIN) ? SYM_MIN : scaled_i_reg[SYM_W-1:0];
+      wire [SYM_W-1:0] fine_q = (scaled_q_reg > SCALED_MAX) ? SYM_MAX :
+          (scaled_q_reg < SCALED_MIN) ? SYM_MIN : scaled_q_reg[SYM_W-1:0];
 
       // Coarse quarter turns
-      wire [QUAD_W-1:0] turn = (slot % 2 == 0) ? product_turn_x_reg : product_turn_y_reg;
+      wire [QUAD_W-1:0] turn = (slot % 2 == 0) ? sum_turn_x_reg : sum_turn_y_reg;
       reg [SLOT_W-1:0] symbol_reg;
 
       always @(posedge clk) begin
