@@ -122,8 +122,9 @@ the block's own top-level testbench (``dv/cpr/tb``). It synthesizes
 --start x --no-checkers`` on the netlist, the kit's cell models without
 delays and the testbench. Every run is compared with the model by
 ``dv/scripts/cpr_check.py`` and checked against the case's targets, as on
-the RTL. The netlist of the RTL with the frame tracker fix has 78,186 cells,
-21,202 of them registers, and 12,711 um2, with the six units kept.
+the RTL. The netlist of the RTL with the rotator's rings and the split table
+products has 87,461 cells, 20,729 of them registers, and 13,529 um2, with
+the six units kept.
 
 With ``NYK_TB_UNKNOWN_START`` the block's testbench skips the first edge of
 reset, because every register is unknown before it. From the second edge on
@@ -150,18 +151,20 @@ reset:
      - 6,000
      - pass, 5,926 valid beats, 42 reads and 2 writes compared with the model
        with no mismatch, acquired from frame 1, no slip
-     - 6
+     - 7
 
-The target took 49 s on a loaded machine, 42 of them for the synthesis on
-2 threads. On the RTL before the fix it took 27 s and the case passed in the
-same way.
+All 23 cases of the block alone (``CPR_GATE_CASES``) pass on that netlist,
+each compared with the model with no mismatch, in 4 minutes on a machine
+under a load of about 25 (33 s of synthesis, 5 to 28 s a case).
 
-We also ran the other 22 cases of the block alone on the same netlist
-(``CPR_GATE_CASES``), which took 3 minutes in all, 4 to 13 s a case. All of
-them pass, ``cpr_regs_traffic`` and ``cpr_zero_sat`` included, which fail
-on the RTL before the fix. Every trace file of every case is identical to
-that of the RTL in the same simulator from unknown values, where all 23 pass
-with the bound checkers. That comparison was made by hand with ``cmp``.
+On the netlist of the RTL with the frame tracker fix (78,186 cells), the
+target took 49 s on a loaded machine, 42 of them for the synthesis on
+2 threads, and all 23 cases passed as well, ``cpr_regs_traffic`` and
+``cpr_zero_sat`` included, which fail on the RTL before the fix. There every
+trace file of every case was identical to that of the RTL in the same
+simulator from unknown values, where all 23 pass with the bound checkers.
+That comparison was made by hand with ``cmp`` and was not repeated on the
+present netlist.
 
 On the RTL before the fix the traces of the netlist and of the RTL were
 identical in the second simulator as well. Against the Verilator runs,

@@ -678,9 +678,10 @@ What is left out
 Carrier-phase recovery
 ----------------------
 
-Synthesis of the whole ``nyk_cpr`` gives 78,186 cells (``make synth-cpr``),
+Synthesis of the whole ``nyk_cpr`` gives 87,461 cells (``make synth-cpr``),
 above the 40,000 cells that we lay out as one block, so its six units are
-laid out one by one with ``make pnr-cpr``. That target runs ``make pnr`` with
+laid out one by one with ``make pnr-cpr``. The whole block has also been laid
+out once (`Whole block`_). ``make pnr-cpr`` runs ``make pnr`` with
 ``PNR_UNITS`` set to the six units and ``PNR_LIST=rtl/nyk_cpr.f``, from the
 same ``syn/config.mk`` and ``syn/nyk_fec.sdc`` as the codec, into
 ``build/pnr/UNIT``. The block holds two instances of ``nyk_cpr_bps``, one for
@@ -696,14 +697,14 @@ each polarization, which share one layout. There are no register files.
      - 4,434
      - 734
    * - ``nyk_cpr_bps``
-     - 26,964
-     - 6,366
+     - 27,295
+     - 6,110
    * - ``nyk_cpr_phase``
      - 677
      - 147
    * - ``nyk_cpr_rotate``
-     - 9,313
-     - 4,774
+     - 18,465
+     - 4,977
    * - ``nyk_cpr_frame``
      - 7,708
      - 1,996
@@ -715,8 +716,10 @@ Results
 ~~~~~~~
 
 Every unit passes ``syn/check_layout.py``. These are the figures of
-``make pnr-cpr`` on the RTL with the frame tracker fix. Cells and area are
-counted as for the codec.
+``make pnr-cpr`` on the RTL with the rotator's rings and the split table
+products. The four other units have the same netlists as on the RTL with the
+frame tracker fix, and gave the same figures. Cells and area are counted as
+for the codec.
 
 .. list-table::
    :header-rows: 1
@@ -744,16 +747,16 @@ counted as for the codec.
      - 0
      - 133 s
    * - ``nyk_cpr_bps``
-     - +262.4
-     - +64.5
-     - +794.2
-     - +6.5
-     - 36,248
-     - 5,007
-     - 9,265
-     - 41,020 of 41,020
+     - +245.9
+     - +64.9
+     - +790.4
+     - +7.5
+     - 36,242
+     - 4,994
+     - 9,301
+     - 41,403 of 41,403
      - 0
-     - 262 s
+     - 376 s
    * - ``nyk_cpr_phase``
      - +107.0
      - +55.8
@@ -766,16 +769,16 @@ counted as for the codec.
      - 0
      - 61 s
    * - ``nyk_cpr_rotate``
-     - +357.6
-     - +68.2
-     - +801.7
-     - +8.7
-     - 22,308
-     - 3,034
-     - 4,241
-     - 23,115 of 23,115
+     - +555.7
+     - +59.6
+     - +821.3
+     - +7.0
+     - 26,095
+     - 3,467
+     - 6,224
+     - 27,038 of 27,038
      - 0
-     - 86 s
+     - 161 s
    * - ``nyk_cpr_frame``
      - +450.1
      - +73.5
@@ -799,12 +802,12 @@ counted as for the codec.
      - 0
      - 67 s
 
-The six layouts hold 80,177 cells and 10,890 um2, and the block with its
-second ``nyk_cpr_bps`` 116,425 cells and 15,897 um2. Layout times are on
-2 cores of a shared and loaded machine. The whole ``make pnr-cpr`` took
-12 minutes, synthesis of each unit included. The worst setup slack is
-+107.0 ps at ``WC`` (``nyk_cpr_phase``) and the worst hold slack +6.5 ps at
-``BC`` (``nyk_cpr_bps``).
+The six layouts hold 83,958 cells and 11,310 um2, and the block with its
+second ``nyk_cpr_bps`` 120,200 cells and 16,303 um2. Layout times are on
+2 cores of a shared machine under a load of about 25. The whole
+``make pnr-cpr`` took 20 minutes, synthesis of each unit included. The worst
+setup slack is +107.0 ps at ``WC`` (``nyk_cpr_phase``) and the worst hold
+slack +7.0 ps at ``BC`` (``nyk_cpr_rotate``).
 
 .. list-table::
    :header-rows: 1
@@ -816,14 +819,16 @@ second ``nyk_cpr_bps`` 116,425 cells and 15,897 um2. Layout times are on
      - ``sine_odd_table.value[1]`` to ``g_slot[2].product_is_reg[17]``
      - ``g_slot[2].product_ic_reg[9]`` to ``g_slot[2].symbol_reg[0]``
    * - ``nyk_cpr_bps``
-     - ``level_reg[0]`` to ``g_phase[15].u_metric.clipped_reg[1][1]``
-     - ``u_window.window_sum[57]`` to ``u_argmin.node_sum_reg[10][1]``
+     - ``g_step[1]`` ``behind_reg[19]`` to
+       ``g_phase[7].u_metric.clipped_reg[3][1]``
+     - ``g_phase[12].u_metric.beat_metric[5]`` to
+       ``u_window.metric_line_reg[1][113]``
    * - ``nyk_cpr_phase``
      - ``frequency_reg[0]`` to ``frequency_reg[14]``
      - ``frequency_write_data[17]`` to ``frequency_reg[17]``
    * - ``nyk_cpr_rotate``
-     - ``g_slot[3].product_xs_reg[1]`` to ``g_slot[3].symbol_reg[7]``
-     - ``rotated_valid_reg`` to ``lookahead.valid_reg[33]``
+     - ``lookup_x_reg[1]`` to ``g_slot[0].low_xs_reg[12]``
+     - ``delay_reg[70]`` to ``lookup_data_reg[70]``
    * - ``nyk_cpr_frame``
      - ``threshold[1]`` to ``u_track.position_reg[8]``
      - ``u_match.soft_history_reg[399]`` to itself
@@ -840,67 +845,69 @@ with setup +535.2 / +918.9 ps and hold +61.5 / +7.5 ps (``WC`` / ``BC``),
 Rotator hold repair
 ~~~~~~~~~~~~~~~~~~~
 
-The rotator holds the symbols in two shift lines with no logic between their
-stages: ``delay_data_reg`` (22 stages of 72 bits, to the phase estimate) and
-the lookahead's ``data_reg`` (31 stages of 64 bits, to the frame tracker's
-fix). These are most of its 4,774 registers. As in the shift lines of
-``nyk_sync`` before its rings, every stage needs hold buffers at ``BC``. In
-the first run the repair after the clock tree found 4,377 failing end points
-and stopped at its limit of 2,127 buffers, and the repair after global
-routing stopped at 2,550. Hold then failed at both corners:
+In the release the rotator held its symbols in two shift lines with no
+logic between their stages, ``delay_data_reg`` (22 stages of 72 bits, to the
+phase estimate) and the lookahead's ``data_reg`` (31 stages of 64 bits, to
+the frame tracker's fix). Every stage needed hold buffers at ``BC``, and the
+repair after the clock tree stopped at its limit with hold failing at both
+corners. ``syn/config.mk`` therefore gave the rotator a hook after the clock
+tree (``POST_CTS_TCL``) that repaired hold again with room for one buffer a
+cell.
+
+The symbols of both lines now wait in rings written in place, as in
+``nyk_sync``, and only their valids are shifted. The rotator then closes
+hold within the flow's own limits, so the hook and its script were removed.
+The rings do not make the unit smaller, though. A ring bit that is not
+written holds its value through a multiplexer and an inverter, because the
+kit's flops have no enable and only an inverted output, and that loop is
+still shorter than the 50 ps of uncertainty and the hold time, so most ring
+bits still take a hold buffer. The rings also add the read multiplexers.
 
 .. list-table::
    :header-rows: 1
 
    * - ``nyk_cpr_rotate``
-     - First run
-     - Second run
+     - Shift lines, with the hook
+     - Rings, without the hook
+   * - Cells / registers after synthesis
+     - 9,313 / 4,774
+     - 18,465 / 4,977
+   * - Hold end points failing after the clock tree
+     - 4,377
+     - 4,319
    * - Hold buffers after the clock tree
-     - 2,127 (the limit)
-     - 2,127 (the limit), then 10,236
+     - 2,127 (the limit), then 10,236 in the hook
+     - 4,141 (the limit)
    * - Hold buffers after global routing
-     - 2,550 (the limit)
      - 34
+     - 2,274
    * - Setup / hold at ``WC`` (ps)
-     - +346.1 / -22.9
      - +357.6 / +68.2
+     - +555.7 / +59.6
    * - Setup / hold at ``BC`` (ps)
-     - +805.6 / -30.4
      - +801.7 / +8.7
-   * - Worst hold path
-     - ``lookahead.data_reg[36][56]`` to ``lookahead.data_reg[37][56]``
-       (``BC``), ``phase_y[2]`` to ``angle_y_reg[2]`` (``WC``)
-     - ``rotated_valid_reg`` to ``lookahead.valid_reg[33]`` (``BC``)
+     - +821.3 / +7.0
    * - Cells / area (um2)
-     - 14,588 / 2,391
      - 22,308 / 3,034
-   * - Nets routed, DRC
-     - 15,395 of 15,395, 0
-     - 23,115 of 23,115, 0
-   * - Layout time
-     - 136 s
-     - 121 s
+     - 26,095 / 3,467
+   * - Core (um2), filled
+     - 4,241, 72%
+     - 6,224, 56%
 
-For the second run ``syn/config.mk`` gives ``nyk_cpr_rotate`` a hook after
-the clock tree (``POST_CTS_TCL``, ``syn/hold_repair.tcl``) that repairs hold
-again with room for one buffer a cell and legalizes the placement. The RTL
-and the constraints did not change. The hold buffers take the unit from
-14,588 to 22,308 cells and fill its core to 72%, which still routes without
-a violation. The results above come from a third run with the same
-settings, with the same figures in 86 s. Rings written in place, as in
-``nyk_sync``, would save most of these buffers. That is a change of the RTL
-and was not made.
-
-``nyk_cpr_bps`` and ``nyk_cpr_frame`` also reach the buffer limit after the
-clock tree (5,825 and 1,679 buffers), and the repair after global routing
-closes them with 2,542 and 1,830 more.
+The two columns also differ in the rotation, whose products are now split
+over two stages, but that is a small part of the difference: the unit with
+the rings and the release's rotation synthesizes to 17,972 cells. A run of
+the rings with the hook still in place gave 26,082 cells and 3,465 um2,
+with 2,111 buffers in the hook and 150 after global routing, setup at
+``WC`` 6.5 ps lower and the other slacks within 0.5 ps.
 
 Equivalence of the units
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make equivalence EQUIV_UNIT=UNIT EQUIV_LIST=rtl/nyk_cpr.f`` proves a
 routed unit of the block equal to its RTL, as for the codec. All six routed
-netlists of the results above are equivalent (exit 0):
+netlists of the results above are equivalent (exit 0). The times are from a
+machine under a load of about 25:
 
 .. list-table::
    :header-rows: 1
@@ -910,35 +917,82 @@ netlists of the results above are equivalent (exit 0):
      - Time with synthesis
    * - ``nyk_cpr_nco``
      - equivalent
-     - 11 s
+     - 19 s
    * - ``nyk_cpr_bps``
      - equivalent
-     - 37 s
+     - 91 s
    * - ``nyk_cpr_phase``
      - equivalent
-     - 3 s
+     - 5 s
    * - ``nyk_cpr_rotate``
      - equivalent
-     - 12 s
+     - 36 s
    * - ``nyk_cpr_frame``
      - equivalent
-     - 9 s
+     - 20 s
    * - ``nyk_cpr_csr``
      - equivalent
-     - 3 s
+     - 7 s
 
-The routed netlists of the first run were equivalent as well. The RTL of
+The routed netlists of the release's units were equivalent as well. The RTL of
 ``nyk_cpr_frame`` before the fix left x values in ``u_track.word`` and
 ``u_track.word_ok``, where the netlist was allowed any value, as for the
 codec's units with open values. After the fix no unit leaves a value open. A copy of the routed
 ``nyk_cpr_phase`` with one ``AND2`` made an ``OR2`` is found not equivalent
 (exit 1).
 
+Whole block
+~~~~~~~~~~~
+
+``make pnr PNR_UNITS=nyk_cpr PNR_LIST=rtl/nyk_cpr.f PNR_CORES=6
+PNR_TIME_LIMIT=4500`` lays out the whole block from the same settings and
+constraints as its units, with a utilization of 45% and a hold repair
+margin of 10 ps. Synthesis keeps the six units as modules of their own, as
+``make synth-cpr`` does, and the flow flattens them into one block with one
+clock tree, so every path between the units is timed in the layout. The
+first run passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``nyk_cpr``
+     - Result
+   * - Cells / registers after synthesis
+     - 87,461 / 20,729
+   * - Hold end points failing after the clock tree
+     - 14,415
+   * - Hold buffers after the clock tree
+     - 18,818 (the limit)
+   * - Hold buffers after global routing
+     - 6,814
+   * - Setup / hold at ``WC`` (ps)
+     - +77.3 / +71.7
+   * - Setup / hold at ``BC`` (ps)
+     - +765.3 / +7.7
+   * - Cells / area (um2)
+     - 116,517 / 16,093
+   * - Core (um2)
+     - 29,916
+   * - Nets routed, DRC
+     - 129,034 of 129,034, 0
+   * - Layout time
+     - 574 s, on 6 cores under a load of about 25
+   * - ``syn/check_layout.py``
+     - pass
+
+The worst setup path at ``WC`` is the frequency loop of ``nyk_cpr_phase``
+(``frequency_reg[1]`` to ``frequency_reg[20]``), the same path that limits
+the synthesis estimate. The worst hold path at ``BC`` is a stage of the
+valid line of ``nyk_cpr_bps`` X (``valid_line_reg[2]`` to
+``valid_line_reg[3]``). The whole block takes fewer cells and less area than
+its unit layouts together (120,200 cells, 16,303 um2).
+
 Not run for the block
 ~~~~~~~~~~~~~~~~~~~~~
 
-* A flat layout of the whole ``nyk_cpr``, which is above the 40,000 cells of
-  one block.
-* The paths between the units. ``syn/check_unit_paths.py`` follows the nets
-  of ``rtl/nyk_fec.v`` only, so ``make unit-paths`` does not cover the block,
-  and each unit is timed against the port budgets alone.
+* The paths between the units from the unit layouts.
+  ``syn/check_unit_paths.py`` follows the nets of ``rtl/nyk_fec.v`` only, so
+  ``make unit-paths`` does not cover the block, and each unit layout is
+  timed against the port budgets alone. The paths between the units are
+  timed only in the layout of the whole block.
+* Equivalence of the whole block's layout with the RTL.

@@ -500,12 +500,14 @@ reports is -138 ps, from the oscillator's sine table to
 
 The release RTL gave 78,186 cells, 21,202 registers and 12,711 um2, and met
 the clock by 1 ps on ``lookup_y_reg[10]`` to
-``g_slot[1].product_xc_reg[17]`` in the rotator. The rings of the rotator
-add 9,100 cells and 890 um2, because every ring bit holds its value through
-a multiplexer and an inverter, and the ring is read through a one-hot
-AND-OR tree. Splitting the constant products of the phase search took 338
-registers off each instance, since the synthesis shares the registers of
-equal partial sums.
+``g_slot[1].product_xc_reg[17]`` in the rotator. The rotator has grown from
+9,347 to 18,504 cells and from 1,922 to 2,815 um2, nearly all of it for its
+rings (a synthesis of the unit with the rings and the release's rotation
+gave 17,972 cells). Every ring bit holds its value through a multiplexer
+and an inverter, and each ring is read through a one-hot AND-OR tree.
+Splitting the constant products of the phase search took 338 registers off
+each instance, since the synthesis shares the registers of equal partial
+sums.
 
 After layout every unit meets setup and hold at both corners
 (``make pnr-cpr``, ``doc/layout.rst``). Over the six units the worst setup

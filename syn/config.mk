@@ -42,12 +42,5 @@ ifeq ($(DESIGN_NAME),nyk_fec)
 export HOLD_SLACK_MARGIN = 20
 endif
 
-# The rotator holds the symbols in two shift lines of 22 and 31 stages with no
-# logic between them. The hold repair after the clock tree ran out of buffers
-# with 4,377 end points failing, so it is given more (hold_repair.tcl).
-ifeq ($(DESIGN_NAME),nyk_cpr_rotate)
-export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
-endif
-
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
