@@ -594,7 +594,10 @@ The proofs of ``nyk_cpr`` read the RTL unchanged, at the block's own widths,
 with reset held in the first cycle and every other input free unless an
 assumption is listed. ``rst`` stays free after the first cycle, so a reset
 can come at any time. The run times are from one run of ``make formal`` with
-the six proofs on a loaded machine. On their own each takes 4 to 12 s.
+the six proofs on a loaded machine. On their own each takes 4 to 12 s. After
+the rotator's rings and the split table products, ``cpr_latency``,
+``cpr_window`` and ``cpr_boundary`` were run again and proved, in 9 s, 5 s
+and 12 s.
 
 .. list-table::
    :header-rows: 1

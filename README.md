@@ -30,8 +30,9 @@ now states two timings it left open before (the delay from a lock decision
 to LOCKED, and the cycle a register read shows), and its checks use them
 exactly. Every target of both specifications stands in the results tables
 below with the figure measured on the RTL of this release and the make target
-that measured it. One target of the carrier-phase recovery is missed (its
-phase-noise penalty, 1.03 dB against 1.0 dB). It and everything else still
+that measured it. Two targets of the carrier-phase recovery are missed: its
+phase-noise penalty (1.03 dB against 1.0 dB) and, by 2 ps, the synthesis
+estimate at 600 MHz, which its layout meets. They and everything else still
 open are in the known-issues list at the end, each with its reason.
 
 ## Features
@@ -139,16 +140,17 @@ named:
 | False corrections at 10 dB, 200 kHz | none in 10^5 frames | none in 104,400 frames (floating-point model, 49,440 true corrections), none in 2,000 frames of the bit-exact model | `make accuracy` |
 | False acquisition of a frame-less stream at T = 6 | never | 257 candidates, none confirmed | `make accuracy`, `cpr_cr04_frameless` |
 | Acquisition | both polarizations right from the first header with a valid word, acquired flag at the confirming header | every rotation pair, in data and fill frames, right from the first header at 18 dB; during a pull-in from +-5 MHz at 13.7 dB not before the fourth header (known issues) | `make test` (`cpr_acquire_rotations`, `cpr_corner_200k_*`) |
-| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | +1 ps (78,186 cells, 21,202 registers, 12,711 um2) | `make synth-cpr` |
+| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | -2 ps, missed on the frequency loop of `nyk_cpr_phase` (known issues); 87,461 cells, 20,729 registers, 13,529 um2 | `make synth-cpr` |
 | Worst setup slack after layout, six units, slow / fast corner | at least 0 ps | +107.0 ps (`nyk_cpr_phase`) / +753.1 ps (`nyk_cpr_csr`) | `make pnr-cpr` |
-| Worst hold slack after layout, six units, slow / fast corner | at least 0 ps | +50.2 ps (`nyk_cpr_csr`) / +6.5 ps (`nyk_cpr_bps`) | `make pnr-cpr` |
+| Worst hold slack after layout, six units, slow / fast corner | at least 0 ps | +50.2 ps (`nyk_cpr_csr`) / +7.0 ps (`nyk_cpr_rotate`) | `make pnr-cpr` |
 | Routing after layout | every net routed, no router DRC violation | every net routed and no violation in all six units | `make pnr-cpr` |
-| Cells and area after layout | none set | 80,177 cells, 10,890 um2 over six units, 116,425 cells and 15,897 um2 with the second `nyk_cpr_bps` | `make pnr-cpr` |
+| Cells and area after layout | none set | 83,958 cells, 11,310 um2 over six units, 120,200 cells and 16,303 um2 with the second `nyk_cpr_bps` | `make pnr-cpr` |
+| Whole block laid out flat, slow / fast corner | every net routed, no router DRC violation, setup and hold at least 0 ps | pass: setup +77.3 ps / +765.3 ps, hold +71.7 ps / +7.7 ps, every one of 129,034 nets routed, no violation, 116,517 cells, 16,093 um2 | `make pnr PNR_UNITS=nyk_cpr PNR_LIST=rtl/nyk_cpr.f` |
 | Routed units equal to their RTL | every unit | all six units | `make equivalence EQUIV_LIST=rtl/nyk_cpr.f` |
-| Synthesized netlist in top-level cases, started from unknown values | every check passes and every control output is known after reset | all 23 cases of the block alone pass on the 78,186-cell netlist, with traces identical to the RTL's in the same simulator | `make gatelevel-cpr` (`cpr_smoke` by default, the others through `CPR_GATE_CASES`) |
-| Line and branch coverage of `rtl/nyk_cpr*.v` | at least 90% each, every exclusion with its reason, every cover point hit | 100% of lines (235 of 235), 100% of branches (262 of 262), 42 lines excluded inside three constant functions that run only at elaboration, all 63 cover points and every checker cover property hit | `make coverage` |
+| Synthesized netlist in top-level cases, started from unknown values | every check passes and every control output is known after reset | all 23 cases of the block alone pass on the 87,461-cell netlist, bit-exact with the model | `make gatelevel-cpr` (`cpr_smoke` by default, the others through `CPR_GATE_CASES`) |
+| Line and branch coverage of `rtl/nyk_cpr*.v` | at least 90% each, every exclusion with its reason, every cover point hit | on the RTL before the rotator's rings and the split table products: 100% of lines (235 of 235), 100% of branches (262 of 262), 42 lines excluded inside three constant functions that run only at elaboration, all 63 cover points and every checker cover property hit | `make coverage` |
 | Proofs | the fixed latency, the correction boundary, corrections only at expected or confirmed header positions, the window sum, counters and reset rules | 6 proofs, all unbounded (PDR or k-induction at depth 3 or 4) at small sizes, each property also an assertion in the bound checkers | `make formal` (`cpr_*`) |
-| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 19 killed, 7 proved equivalent, 1 waived (M49), 3 removed because synthesis cannot elaborate them | `make mutants` |
+| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 19 killed, 7 proved equivalent, 1 waived (M49), 3 removed because synthesis cannot elaborate them; of the four rows in the changed files, M31, M54, M59 and M60, all killed again on the present RTL | `make mutants` (`--only` for the four) |
 
 ## Layout
 
@@ -275,7 +277,8 @@ unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
 size has 170,000 cells, far above the 40,000 at which a block is laid out as
 one. The whole top is also laid out flat once as a check of the paths
 between units. The carrier-phase recovery is laid out unit by unit as well
-(`make pnr-cpr`), because it has 78,186 cells after synthesis.
+(`make pnr-cpr`), because it has 87,461 cells after synthesis, and laid out
+whole once, which also times the paths between its units.
 
 ## Known issues
 
@@ -295,9 +298,9 @@ between units. The carrier-phase recovery is laid out unit by unit as well
 | Carrier-phase recovery: spontaneous slips | At Es/N0 = 12.7 dB (BER 2e-2) the top-level cases see a slip in roughly one frame in three to ten, and at 10 dB in about half the frames. Each is corrected at the next header and costs that one frame through the codec (`cpr_cr01_slip_ber`, `cpr_slip_ber`). |
 | Carrier-phase recovery: level headroom | At the reset LEVEL of 32 the constellation's corners turned by up to 45 degrees reach 136 and clip in the 8-bit input, which costs 0.19 to 0.35 dB against floating point, so the fixed-point figure is taken at A = 24. The equalizer's gain control should hold A near 24. |
 | Carrier-phase recovery: accuracy coverage | The false-correction run covers 10^5 frames with the floating-point model and 2,000 with the bit-exact one, which is too slow for more. The penalty runs cover offsets of 0 and +-5 MHz at rate 8, without level errors, steps or gaps. |
-| Carrier-phase recovery: rotator hold buffers | The rotator's two shift lines (22 and 31 stages) need more hold buffers at the fast corner than the flow's limit allows, so its layout repairs hold again with a larger limit (`syn/hold_repair.tcl`). That takes it from 14,588 to 22,308 cells and fills its core to 72%. Rings written in place, as in `nyk_sync`, would save most of them. |
-| Carrier-phase recovery: paths between units | Each unit is laid out against the port budgets alone. No check adds the two halves of the paths between its units, and the block is not laid out whole. |
-| Carrier-phase recovery: synthesis margin | The block meets 600 MHz by 1 ps in the layout estimate of `make synth-cpr`. Before repair, with ideal clocks, the paths from the rotation tables into the multipliers of `nyk_cpr_rotate` and `nyk_cpr_bps` are up to 203 ps short. |
+| Carrier-phase recovery: rotator rings | The rotator's delay and lookahead hold their symbols in rings written in place, and its layout closes hold within the flow's own limit. The rings still take a hold buffer for most bits, because the loop through each bit's multiplexer is shorter than the clock uncertainty, and add a multiplexer and an inverter a bit and the read trees. The rotator's layout has 26,095 cells and 3,467 um2, against 22,308 cells and 3,034 um2 with the shift lines and the larger hold repair (`doc/layout.rst`). |
+| Carrier-phase recovery: paths between units | Each unit is laid out against the port budgets alone, and no check adds the two halves of the paths between its units. These paths are timed only in the layout of the whole block, which passes. |
+| Carrier-phase recovery: synthesis margin | The block misses 600 MHz by 2 ps in the layout estimate of `make synth-cpr`, on the frequency loop of `nyk_cpr_phase` (a 22-bit add and its clamp), which meets by 6.9 ps in its own unit but is timed again with the longer wires of the larger die. The layout of the whole block meets on the same path with 77.3 ps to spare. The synthesis trades any time to spare for area, so its estimate stays within a few picoseconds of zero. Of the paths from tables into multipliers, the oscillator's from its sine table is the worst with ideal clocks before repair (-138 ps), and the rotator's and the phase search's are now split over two stages. |
 | Carrier-phase recovery: acquisition during pull-in | With +-5 MHz from reset at 13.7 dB and 200 kHz the first candidate comes only at the fourth or fifth header, while the frequency loop pulls in, so `cpr_corner_200k_plus5` and `cpr_corner_200k_minus5` fail their acquisition check (allowed: two headers) and are listed as known failures. Their output is bit-exact with the model. At 17 dB the same offsets acquire at the first or second header (`cpr_freq_plus5`, `cpr_freq_minus5_step`). |
 | Carrier-phase recovery: register block | `nyk_cpr_csr` repeats the AXI4-Lite handshake logic of the codec's `nyk_csr` instead of sharing one module with it. The codec's register block was left as released, because its proofs and mutant rows point at its lines. The block's testbench likewise repeats parts of the codec's. |
 | Carrier-phase recovery: mutant M49 | Waived: its extra loop pass writes past the end of an array, which the simulators drop, and neither equivalence frontend here finished a proof of it (`dv/mutants/known_survivors.txt`). |
