@@ -1,0 +1,1 @@
+from .arith import dematch, inverse, match, shift_bounds, shift_count, size, walk
