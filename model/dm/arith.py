@@ -82,6 +82,44 @@ def _tables(block):
     return tuple(sizes), tuple(least), tuple(most)
 
 
+@functools.lru_cache(maxsize=None)
+def extreme_outputs(block, weight):
+    """Outputs of the fewest and of the most doublings, found by backtracking.
+
+    The first has the least 2^s / R_end of every output, which sets k(W). Either
+    may lie outside the matcher's image.
+    """
+    ranges = np.arange(HALF, FULL, dtype=np.int64)
+    layers = [{0: (FULL - 1 - ranges, np.zeros_like(ranges))}]
+    for n in range(1, block):
+        layer = {}
+        for w in range(max(0, weight - block + n), min(n, weight) + 1):
+            layer[w] = _step_keys(n, w, ranges, layers[-1].get(w), layers[-1].get(w - 1))
+        layers.append(layer)
+    paths = []
+    for choose in (0, 1):
+        n, w, r = block, weight, FULL
+        out = []
+        while n > 0:
+            options = []
+            t0 = split(n, w, r)
+            for bit in (0, 1):
+                if (bit == 0 and w == n) or (bit == 1 and w == 0):
+                    continue
+                left = r - t0 if bit else t0
+                shift = _doublings(left)
+                key, top = layers[n - 1][w - bit]
+                index = (left << shift) - HALF
+                value = (int(key[index]) + shift * FULL) if choose == 0 else -(int(top[index]) + shift)
+                options.append((value, bit, left << shift))
+            _, bit, r = min(options)
+            out.append(bit)
+            w -= bit
+            n -= 1
+        paths.append(tuple(out))
+    return paths[0], paths[1]
+
+
 def size(block, weight):
     if not 0 <= weight <= block // 2:
         raise ValueError(f"W = {weight} outside 0..{block // 2}")
