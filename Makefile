@@ -80,6 +80,7 @@ accuracy:
 	$(PYTHON) model/accuracy.py
 	$(PYTHON) model/est_accuracy.py
 	$(PYTHON) model/cpr_accuracy.py
+	$(PYTHON) model/dm_accuracy.py
 
 synth:
 	$(call SYNTH_CMD,$(TOP),rtl/nyk_fec_z256.f,$(BUILD_DIR)/synth)
