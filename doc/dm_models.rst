@@ -90,9 +90,7 @@ stream is the bits taken on ``s_data``, and each frame on ``m_info`` must be
 the matcher's frame of the next D(W) stream bits. Its W must be a value that
 TX_COMPOSITION held with TX_ENABLE set in some cycle between the take of the
 frame's first client bit and the cycle before its first beat was offered,
-with these cycles nondecreasing from frame to frame. A frame's begin cannot be
-seen at the ports, so this is the part of the rule on a newly written W that
-the model checks. TX_FRAMES, TX_BLOCKS and TX_UNDERRUNS are counted from the
+with these cycles nondecreasing from frame to frame. TX_FRAMES, TX_BLOCKS and TX_UNDERRUNS are counted from the
 traced handshakes.
 
 Readings of the specification
@@ -100,12 +98,11 @@ Readings of the specification
 
 Where the specification leaves a choice open, the model takes these readings:
 
-* A frame that begins while RX_ENABLE is 0 changes nothing. It leaves
-  STATUS.RX_W and RX_BUSY alone, does not count as the frame received before
-  the next one for the guard, and its framing error is not counted.
-* A frame that begins with RX_ENABLE set counts for the guard and sets RX_W
-  even when it later ends in a framing error. The guard's length is the GUARD
-  value sampled by the frame that starts it.
+* A frame counts as held in every cycle from its first beat to its packet's
+  last beat, both included, so a frame whose first beat comes in the cycle of
+  an earlier packet's last beat can be the third.
+* A third frame is received like a frame with a framing error. It sets RX_W,
+  takes its place in the guard and holds RX_BUSY up to its last beat.
 * A packet cut by a reset shows its beats before the reset and is not
   counted.
 
@@ -138,6 +135,7 @@ under ``model/tests/run.py`` and are listed in ``dv/tests/suite.d/dm_model.txt``
    * - ``dm_model_round_up``
      - The top k bits of low differ from the input for most inputs
    * - ``dm_model_packets`` and the other ``dm_model_*`` block tests
-     - Packet timing and sideband, weight errors, framing errors, the guard,
-       RX_ENABLE, registers, counters, reset and the transmit check on
+     - Packet timing and sideband, weight errors, framing errors, a third
+       frame in flight, the guard, RX_ENABLE, registers, counters, reset and
+       the transmit check on
        hand-built traces, with expected values from the stimulus

@@ -132,6 +132,9 @@ def receive(epoch, inputs, writes, lift):
             frame.weight = int(writes.rx_weight[c])
             frame.guard = int(writes.rx_guard[c])
             frame.words = []
+            held = [f for f in frames if f.enabled and not f.framing_error
+                    and f.first <= c <= f.end + RX_LATENCY]
+            frame.third = frame.enabled and len(held) >= 2
             frame.framing_error = False
         frame.words.append(int(inputs["s_info_tdata"][c]))
         count = len(frame.words)
@@ -141,6 +144,8 @@ def receive(epoch, inputs, writes, lift):
             if count < length or not last:
                 frame.framing_error = True
                 discarding = not last
+            elif frame.third:
+                frame.framing_error = True
             frames.append(frame)
             frame = None
     if frame is not None:

@@ -281,3 +281,29 @@ def test_dm_model_transmit_check_finds_weights_and_faults():
     index = np.flatnonzero(short["m_info_tvalid"])[BEATS - 2]
     short["m_info_tlast"][index] = 1
     assert model.run(inputs, short, transfers, lift).tx_errors
+
+
+def test_dm_model_third_frame_in_flight():
+    rng = np.random.default_rng(8)
+    _, infos = _shaped_frames(rng, 0, 4)
+    inputs, outputs = _blank(2000)
+    ends = [_send(inputs, s, f) for s, f in zip((100, 300, 500, 800), infos)]
+    result = model.run(inputs, outputs, [], LIFT)
+    assert list(np.flatnonzero(result.m_data_tlast)) == [ends[0] + 448, ends[1] + 448, ends[3] + 448]
+    history = {h[0] - 1: h[1] for h in result.counter_history}
+    assert history[ends[2]][regs.COUNTER["RX_FRAMING_ERRORS"]] == 1
+    assert result.live_counters[regs.COUNTER["RX_FRAMES"]] == 3
+    assert result.live_counters[regs.COUNTER["RX_FRAMING_ERRORS"]] == 1
+    # the first frame is released in the cycle of its packet's last beat, and one beginning then is still a third
+    inputs, outputs = _blank(2000)
+    first = _send(inputs, 100, infos[0])
+    _send(inputs, 300, infos[1])
+    late = _send(inputs, first + 448, infos[2])
+    result = model.run(inputs, outputs, [], LIFT)
+    assert result.m_data_tlast[late + 448] == 0
+    inputs, outputs = _blank(2000)
+    first = _send(inputs, 100, infos[0])
+    _send(inputs, 300, infos[1])
+    late = _send(inputs, first + 449, infos[2])
+    result = model.run(inputs, outputs, [], LIFT)
+    assert result.m_data_tlast[late + 448] == 1
