@@ -234,7 +234,8 @@ def main():
     log(f"uniform e = {uniform}: D = {24 * LIFT} bits in {frame_cycles(uniform)} cycles, "
         f"{uniform_rate:.3f} bits a cycle ({100 * ratio:+.2f}%)")
     log(f"prior ln((1-p)/p) = {math.log((1 - p) / p):.3f}, "
-        f"estimator offset 10 log10(5/(1+8p)) = {energy_offset_db(weight):.3f} dB")
+        f"estimator offset 10 log10(5/(1+8p)) = {energy_offset_db(weight):.3f} dB "
+        f"({round(256 * energy_offset_db(weight))} in 1/256 dB)")
     log(f"floating-point decoder, {args.frames} frames a point, FER target {TARGET_FER}")
 
     with Pool(args.jobs) as pool:
@@ -245,8 +246,7 @@ def main():
 
     log("")
     failed = shaped is None or flat is None or abs(ratio) > RATE_MATCH or mismatches
-    if mismatches:
-        log(f"{mismatches} correctly decoded shaped frames did not dematch to their client bits")
+    log(f"{mismatches} correctly decoded shaped frames failed to dematch to their client bits")
     if shaped is None or flat is None:
         log("threshold not bracketed")
     else:
