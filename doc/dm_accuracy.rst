@@ -10,11 +10,12 @@ encoder and the floating-point layered min-sum decoder of ``nyk.decoder``
 Results
 -------
 
-These figures were measured by ``make accuracy``, which runs
-``model/dm_accuracy.py`` after the other accuracy scripts. The script takes
-about four minutes with eight worker processes and exits non-zero when the
-gain is below 0.2 dB, the rates differ by more than 3%, or a correctly
-decoded frame fails to dematch to its client bits.
+These figures were measured by ``make accuracy-dm``, the last step of
+``make accuracy``, which runs ``model/dm_accuracy.py`` and writes its log to
+``dm_accuracy.txt`` in the build folder. The script took 3.5 minutes with
+eight worker processes on an idle machine and 9 minutes on a loaded one. It
+exits non-zero when the gain is below 0.2 dB, the rates differ by more than
+3%, or a correctly decoded frame fails to dematch to its client bits.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +34,8 @@ decoded frame fails to dematch to its client bits.
      - 11.81
 
 The shaped signal needs 0.66 dB less Es/N0, so the target is met, and it
-does so at a net rate 0.6% below that of the uniform one. A second run with
-``--seed 2`` gave 11.15 and 11.82 dB (a gain of 0.67 dB). Each point near
+does so at a net rate 0.6% below that of the uniform one. A second run of the
+script with ``--seed 2`` gave 11.15 and 11.82 dB (a gain of 0.67 dB). Each point near
 the crossing holds 4,000 frames (20 to 50 errors). The script takes the
 crossing from a straight-line fit of log FER over the points from 2e-3 to
 5e-2, weighted by their error counts, because the bisection's last points
