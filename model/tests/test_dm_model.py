@@ -305,3 +305,29 @@ def test_dm_model_third_frame_in_flight():
     late = _send(inputs, first + 449, infos[2])
     result = model.run(inputs, outputs, [], LIFT)
     assert result.m_data_tlast[late + 448] == 1
+
+
+def test_dm_model_packets_z256():
+    rng = np.random.default_rng(9)
+    lift = 256
+    inputs, outputs = _blank(3000)
+    transfers = [_write(5, regs.REG_RX_COMPOSITION, (1 << 8) | 37),
+                 _write(400, regs.REG_RX_COMPOSITION, (1 << 8) | 64)]
+    sent = []
+    for start, weight in ((100, 37), (500, 64), (900, 64)):
+        client = rng.integers(0, 2, model.payload_size(weight, lift)).astype(np.uint8)
+        end = _send(inputs, start, model.transmit_frame(client, weight, lift))
+        sent.append((end, weight, client))
+    result = model.run(inputs, outputs, transfers, lift)
+    for n, (end, weight, client) in enumerate(sent):
+        size = 28 * arith.size(128, weight) + 2560
+        beats = -(-size // 64)
+        last = end + 448
+        assert end - (100 + 400 * n) == 95
+        assert np.all(result.m_data_tvalid[last - beats + 1:last + 1] == 1)
+        assert result.m_data_tvalid[last - beats] == 0 and result.m_data_tlast[last] == 1
+        assert _packet(result, last)[-size:] == list(client)
+        user = int(result.m_data_tuser[last])
+        assert user >> 8 == size - 64 * (beats - 1)
+        assert (user >> 2 & 1) == (n == 1)
+    assert result.live_counters[regs.COUNTER["RX_BLOCKS"]] == 84
