@@ -5,7 +5,7 @@ from . import registers as regs
 from .registers import Writes, step_array, sweep_counters, sweep_irq
 
 BLOCKS = 28
-RX_LATENCY = 448
+RX_LATENCY = 480
 USER_UNCORRECTABLE = 1
 USER_WEIGHT_ERROR = 2
 USER_CHANGE = 4

@@ -1,3 +1,6 @@
+import os
+import re
+
 import numpy as np
 
 from dm import arith, model
@@ -75,6 +78,15 @@ def test_dm_model_frame_layout_and_round_trip():
             assert np.array_equal(bits, client) and not any(errors)
 
 
+def test_dm_model_latency_is_the_specified_one():
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    defines = open(os.path.join(root, "rtl", "nyk_defs.vh")).read()
+    assert int(re.search(r"`define NYK_DM_RX_LATENCY (\d+)", defines).group(1)) == model.RX_LATENCY
+    spec = " ".join(open(os.path.join(root, "doc", "dm_interface.rst")).read().split())
+    stated = re.search(r"on the port in cycle t \+ (\d+), where t is", spec).group(1)
+    assert int(stated) == model.RX_LATENCY
+
+
 def test_dm_model_beat_bit_order():
     bits = np.zeros(128, np.uint8)
     bits[0] = bits[65] = bits[127] = 1
@@ -103,7 +115,7 @@ def test_dm_model_packets_timing_and_sideband():
     result = model.run(inputs, outputs, transfers, LIFT)
     beats = -(-model.payload_size(weight, LIFT) // 64)
     for n, end in enumerate(ends):
-        last = end + 448
+        last = end + model.RX_LATENCY
         assert result.m_data_tlast[last] == 1 and result.m_data_tlast[last - 1] == 0
         assert np.all(result.m_data_tvalid[last - beats + 1:last + 1] == 1)
         assert result.m_data_tvalid[last - beats] == 0 and result.m_data_tvalid[last + 1] == 0
@@ -116,7 +128,7 @@ def test_dm_model_packets_timing_and_sideband():
         tail = int(result.m_data_tdata[last]) >> (user >> 8)
         assert tail == 0
     # First frame after reset starts no guard though W moved from 0.
-    assert all(int(result.m_data_tuser[e + 448]) & model.USER_CHANGE == 0 for e in ends)
+    assert all(int(result.m_data_tuser[e + model.RX_LATENCY]) & model.USER_CHANGE == 0 for e in ends)
     assert int(result.live_counters[regs.COUNTER["RX_FRAMES"]]) == 3
     assert int(result.live_counters[regs.COUNTER["RX_BLOCKS"]]) == 84
     assert int(result.live_counters[regs.COUNTER["RX_FLAGGED"]]) == 1
@@ -133,11 +145,12 @@ def test_dm_model_weight_errors_and_mismatched_composition():
     end0 = _send(inputs, 100, infos[0])
     end1 = _send(inputs, 400, corrupt)
     result = model.run(inputs, outputs, transfers, LIFT)
-    assert int(result.m_data_tuser[end0 + 448]) & 0xF == 0
-    assert int(result.m_data_tuser[end1 + 448]) & 0xF == model.USER_WEIGHT_ERROR | model.USER_BAD
+    assert int(result.m_data_tuser[end0 + model.RX_LATENCY]) & 0xF == 0
+    assert int(result.m_data_tuser[end1 + model.RX_LATENCY]) & 0xF == model.USER_WEIGHT_ERROR | model.USER_BAD
     assert int(result.live_counters[regs.COUNTER["RX_WEIGHT_ERRORS"]]) == 1
-    assert result.irq[end1 + 448] == 0 and result.irq[end1 + 449] == 0 and result.irq[end1 + 450] == 1
-    assert result.irq_status[end1 + 449] == regs.EVENT_WEIGHT_ERROR | regs.EVENT_FLAGGED
+    last = end1 + model.RX_LATENCY
+    assert list(result.irq[last:last + 3]) == [0, 0, 1]
+    assert result.irq_status[last + 1] == regs.EVENT_WEIGHT_ERROR | regs.EVENT_FLAGGED
 
 
 def test_dm_model_framing_errors():
@@ -150,15 +163,16 @@ def test_dm_model_framing_errors():
     good = _send(inputs, 700, infos[2])
     result = model.run(inputs, outputs, transfers, LIFT)
     tlast = np.flatnonzero(result.m_data_tlast)
-    assert list(tlast) == [good + 448]
-    assert _packet(result, good + 448) == list(infos[2])
+    assert list(tlast) == [good + model.RX_LATENCY]
+    assert _packet(result, good + model.RX_LATENCY) == list(infos[2])
     history = {h[0] - 1: h[1][regs.COUNTER["RX_FRAMING_ERRORS"]] for h in result.counter_history}
     assert history[short] == 1 and history[400 + BEATS - 1] == 2
     assert long_end not in history
     assert result.irq[short + 2] == 1 and result.irq[short + 1] == 0
     busy = (result.status >> 8) & 1
     assert busy[100] == 0 and busy[101] == 1 and busy[short] == 1 and busy[short + 1] == 0
-    assert busy[700] == 0 and busy[701] == 1 and busy[good + 448] == 1 and busy[good + 449] == 0
+    last = good + model.RX_LATENCY
+    assert busy[700] == 0 and busy[701] == 1 and busy[last] == 1 and busy[last + 1] == 0
 
 
 def test_dm_model_guard_and_enable():
@@ -175,10 +189,10 @@ def test_dm_model_guard_and_enable():
     frames = [at3[0], at0[0], at3[1], at3[2], at3[3], at3[3]]
     ends = [_send(inputs, s, f) for s, f in zip(starts, frames)]
     result = model.run(inputs, outputs, transfers, LIFT)
-    flags = [int(result.m_data_tuser[e + 448]) & model.USER_CHANGE for e in ends]
+    flags = [int(result.m_data_tuser[e + model.RX_LATENCY]) & model.USER_CHANGE for e in ends]
     # W 3, 0 (change), 3 (change), 3 (guard's second), ignored, 3
     assert flags[0] == 0 and flags[1] and flags[2] and flags[3] and flags[5] == 0
-    assert result.m_data_tlast[ends[4] + 448] == 0
+    assert result.m_data_tlast[ends[4] + model.RX_LATENCY] == 0
     assert int(result.live_counters[regs.COUNTER["RX_FRAMES"]]) == 5
     assert int(result.live_counters[regs.COUNTER["RX_FLAGGED"]]) == 3
     rx_w = result.status & 0x7F
@@ -287,7 +301,7 @@ def test_dm_model_third_frame_in_flight():
     inputs, outputs = _blank(2000)
     ends = [_send(inputs, s, f) for s, f in zip((100, 300, 500, 800), infos)]
     result = model.run(inputs, outputs, [], LIFT)
-    assert list(np.flatnonzero(result.m_data_tlast)) == [ends[0] + 448, ends[1] + 448, ends[3] + 448]
+    assert list(np.flatnonzero(result.m_data_tlast)) == [ends[0] + model.RX_LATENCY, ends[1] + model.RX_LATENCY, ends[3] + model.RX_LATENCY]
     history = {h[0] - 1: h[1] for h in result.counter_history}
     assert history[ends[2]][regs.COUNTER["RX_FRAMING_ERRORS"]] == 1
     assert result.live_counters[regs.COUNTER["RX_FRAMES"]] == 3
@@ -296,15 +310,15 @@ def test_dm_model_third_frame_in_flight():
     inputs, outputs = _blank(2000)
     first = _send(inputs, 100, infos[0])
     _send(inputs, 300, infos[1])
-    late = _send(inputs, first + 448, infos[2])
+    late = _send(inputs, first + model.RX_LATENCY, infos[2])
     result = model.run(inputs, outputs, [], LIFT)
-    assert result.m_data_tlast[late + 448] == 0
+    assert result.m_data_tlast[late + model.RX_LATENCY] == 0
     inputs, outputs = _blank(2000)
     first = _send(inputs, 100, infos[0])
     _send(inputs, 300, infos[1])
-    late = _send(inputs, first + 449, infos[2])
+    late = _send(inputs, first + model.RX_LATENCY + 1, infos[2])
     result = model.run(inputs, outputs, [], LIFT)
-    assert result.m_data_tlast[late + 448] == 1
+    assert result.m_data_tlast[late + model.RX_LATENCY] == 1
 
 
 def test_dm_model_packets_z256():
@@ -322,7 +336,7 @@ def test_dm_model_packets_z256():
     for n, (end, weight, client) in enumerate(sent):
         size = 28 * arith.size(128, weight) + 2560
         beats = -(-size // 64)
-        last = end + 448
+        last = end + model.RX_LATENCY
         assert end - (100 + 400 * n) == 95
         assert np.all(result.m_data_tvalid[last - beats + 1:last + 1] == 1)
         assert result.m_data_tvalid[last - beats] == 0 and result.m_data_tlast[last] == 1
