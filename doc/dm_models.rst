@@ -33,6 +33,8 @@ Recursions
      - The block's shift count s
    * - ``extreme_outputs(N, W)``
      - The outputs with the fewest and the most doublings
+   * - ``extreme_inputs(N, W)``
+     - The inputs whose blocks take the fewest and the most doublings
 
 k(W) comes from our own dynamic program, which does not share code with the
 table generator. A path through the recursion costs 2^s / R_end, and because
@@ -43,6 +45,12 @@ per state. The program sweeps every range value in [2048, 4095] for each
 because the start state's value depends only on the states it reaches. The
 largest k with R_end 2^k <= 2^(12 + s) on the cheapest path is k(W). All four
 block sizes take about two seconds and are cached.
+
+The extreme outputs need not be in the matcher's image. ``extreme_inputs``
+therefore searches the paths depth first, keeping a prefix only while its
+interval of inputs holds an integer, and drops a prefix once the dynamic
+program's bound on the doublings still to come cannot beat the best block
+found. It takes about a second per W at N = 128.
 
 Block model
 -----------
@@ -121,8 +129,11 @@ under ``model/tests/run.py`` and are listed in ``dv/tests/suite.d/dm_model.txt``
      - Every k(W)-bit input at N = 16 for every W matches to W ones, the
        outputs are distinct, and each dematches back
    * - ``dm_model_round_trip_n128``, ``dm_model_round_trip_n32_n64``
-     - Random inputs, all zeros, all ones and the inputs next to the
-       extreme shift paths match and dematch back, with s in its bounds
+     - Random inputs, all zeros, all ones and the inputs of the fewest and
+       the most doublings match and dematch back, with s in its bounds
+   * - ``dm_model_extreme_inputs_n16``
+     - The extreme inputs' shift counts equal the least and the most over
+       every input at N = 16
    * - ``dm_model_injectivity_n16``, ``dm_model_injectivity_sampled``
      - R_end 2^k <= 2^(12 + s) on every output at N = 16 and on the extreme and
        200 random outputs per W at N = 16 to 128, and k + 1 breaks it

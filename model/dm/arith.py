@@ -82,13 +82,8 @@ def _tables(block):
     return tuple(sizes), tuple(least), tuple(most)
 
 
-@functools.lru_cache(maxsize=None)
-def extreme_outputs(block, weight):
-    """Outputs of the fewest and of the most doublings, found by backtracking.
-
-    The first has the least 2^s / R_end of every output, which sets k(W). Either
-    may lie outside the matcher's image.
-    """
+def _weight_layers(block, weight):
+    """Least key and most doublings to the end, per (n, w) reachable at this weight."""
     ranges = np.arange(HALF, FULL, dtype=np.int64)
     layers = [{0: (FULL - 1 - ranges, np.zeros_like(ranges))}]
     for n in range(1, block):
@@ -96,6 +91,71 @@ def extreme_outputs(block, weight):
         for w in range(max(0, weight - block + n), min(n, weight) + 1):
             layer[w] = _step_keys(n, w, ranges, layers[-1].get(w), layers[-1].get(w - 1))
         layers.append(layer)
+    return layers
+
+
+@functools.lru_cache(maxsize=None)
+def extreme_inputs(block, weight):
+    """Inputs whose blocks take the fewest and the most doublings of every input.
+
+    A depth-first search over the matcher's paths keeps only prefixes whose
+    interval still holds an input, and drops a prefix once the dynamic
+    program's bound to the end cannot beat the best block found.
+    """
+    k = size(block, weight)
+    layers = _weight_layers(block, weight)
+    found = []
+    for longest in (False, True):
+        best = [None, None]
+
+        def remaining(n, w, r):
+            # Doublings still to come from the state with n positions left.
+            if n == 0:
+                return 0
+            key, top = layers[n][w]
+            index = r - HALF
+            return int(top[index]) if longest else int(key[index]) // FULL
+
+        def visit(n, w, r, low, shifts):
+            scale = RANGE_BITS + shifts
+            first = -(-(low << k) >> scale)
+            last = -(-((low + r) << k) >> scale) - 1
+            if first > last:
+                return
+            if n == 0:
+                if best[0] is None or (shifts > best[0] if longest else shifts < best[0]):
+                    best[0], best[1] = shifts, first
+                return
+            if best[0] is not None:
+                reach = shifts + remaining(n, w, r)
+                if (reach <= best[0]) if longest else (reach >= best[0]):
+                    return
+            t0 = split(n, w, r)
+            children = []
+            for bit in (0, 1):
+                if (bit == 0 and w == n) or (bit == 1 and w == 0):
+                    continue
+                left = r - t0 if bit else t0
+                shift = _doublings(left)
+                child_low = (low + (t0 if bit else 0)) << shift
+                children.append((n - 1, w - bit, left << shift, child_low, shifts + shift))
+            children.sort(key=lambda c: remaining(c[0], c[1], c[2]) + c[4], reverse=longest)
+            for child in children:
+                visit(*child)
+
+        visit(block, weight, FULL, 0, 0)
+        found.append(best[1])
+    return found[0], found[1]
+
+
+@functools.lru_cache(maxsize=None)
+def extreme_outputs(block, weight):
+    """Outputs of the fewest and of the most doublings, found by backtracking.
+
+    The first has the least 2^s / R_end of every output, which sets k(W). Either
+    may lie outside the matcher's image.
+    """
+    layers = _weight_layers(block, weight)
     paths = []
     for choose in (0, 1):
         n, w, r = block, weight, FULL

@@ -19,13 +19,11 @@ def _outputs(block, weight):
 
 
 def _corner_inputs(block, weight, rng, count):
-    """Random inputs, both ends of the range and the inputs nearest the extreme shift paths."""
+    """Random inputs, both ends of the range and the inputs of the fewest and most doublings."""
     k = arith.size(block, weight)
     inputs = {0, (1 << k) - 1}
     inputs.update(rng.getrandbits(k) for _ in range(count))
-    for path in arith.extreme_outputs(block, weight):
-        x, _ = arith.dematch(path, weight, block)
-        inputs.update(v for v in (x - 1, x, x + 1) if 0 <= v < (1 << k))
+    inputs.update(arith.extreme_inputs(block, weight))
     return sorted(inputs)
 
 
@@ -62,6 +60,19 @@ def test_dm_round_trip_n128_random_and_corners():
             shifts.append(s)
             outputs.add(tuple(y))
         assert len(outputs) == len(shifts), weight
+        fewest, most_input = arith.extreme_inputs(block, weight)
+        fewest_shifts = arith.shift_count(arith.match(fewest, k, weight, block), weight, block)
+        most_shifts = arith.shift_count(arith.match(most_input, k, weight, block), weight, block)
+        assert fewest_shifts == min(shifts) and most_shifts == max(shifts), weight
+
+
+def test_dm_extreme_inputs_exhaustive_n16():
+    block = 16
+    for weight in range(1, block // 2 + 1):
+        k = arith.size(block, weight)
+        shifts = [arith.shift_count(arith.match(x, k, weight, block), weight, block) for x in range(1 << k)]
+        fewest, most = arith.extreme_inputs(block, weight)
+        assert shifts[fewest] == min(shifts) and shifts[most] == max(shifts), weight
 
 
 def test_dm_intermediate_sizes_round_trip():
