@@ -4,7 +4,7 @@
 module nyk_dm_dematch_index #(
     parameter LIFT = `NYK_LIFT,
     parameter WAIT_W = 3,
-    parameter CHUNK_W = 32
+    parameter CHUNK_W = 24
 ) (
     input wire clk,
     input wire rst,

@@ -36,6 +36,8 @@ module nyk_dm_dematch_lane #(
   localparam RATIO_W = `NYK_DM_RATIO_W;
   localparam SIZE_W = `NYK_DM_SIZE_W;
   localparam WORK_STAGES = 3;
+  localparam SPLIT_W = RATIO_W / 2;
+  localparam PART_W = RANGE_W + 1 + SPLIT_W;
   localparam DELAY_STAGES = INTERLEAVE - WORK_STAGES;
   localparam PRODUCT_W = RANGE_W + 1 + RATIO_W;
   localparam CANDIDATE_W = COUNT_W + RATIO_W;
@@ -53,7 +55,8 @@ module nyk_dm_dematch_lane #(
   reg  [  COUNT_W-1:0] a_count_reg;  // n
   reg  [ WEIGHT_W-1:0] a_weight_reg;  // w
   reg  [    RANGE_W:0] a_range_reg;  // R, 4096 before the first step
-  reg  [  RATIO_W-1:0] a_ratio_reg;  // (n - w) inv(n)
+  reg  [   PART_W-1:0] a_high_reg;  // R times the ratio's top 7 bits
+  reg  [   PART_W-1:0] a_low_reg;  // R times its bottom 7 bits
   reg                  a_zero_reg;  // w = 0
   reg                  a_full_reg;  // w = n
   reg  [        N-1:0] a_received_reg;  // bits still to step, next at bit 0
@@ -67,7 +70,7 @@ module nyk_dm_dematch_lane #(
 
   // SPLIT PRODUCT AND FORCED BITS
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-1:0] product = a_range_reg * a_ratio_reg;
+  wire [PRODUCT_W-1:0] product = {a_high_reg, {SPLIT_W{1'b0}}} + {{SPLIT_W{1'b0}}, a_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  RATIO_W-1:0] next_inverse;
   wire                 forced = a_zero_reg || a_full_reg;
@@ -176,9 +179,15 @@ module nyk_dm_dematch_lane #(
   wire [COUNT_W-1:0] shifts_next = c_shifts_reg + {{(COUNT_W - 4) {1'b0}}, c_shift_reg};
   wire last_step = (c_count_reg == {COUNT_W{1'b0}});
 
-  // Loop state after the step: valid, n, w, R, ratio, w = 0, w = n,
+  // PARTIAL PRODUCTS
+  // The next step's R times ratio is split in two halves beside the index
+  // update, so that the first stage only adds them.
+  wire [PART_W-1:0] high_part = c_range_reg * c_ratio_reg[RATIO_W-1:SPLIT_W];
+  wire [PART_W-1:0] low_part = c_range_reg * c_ratio_reg[SPLIT_W-1:0];
+
+  // Loop state after the step: valid, n, w, R, both partial products, w = 0, w = n,
   // received bits, bottom, upper, carry, s, k, weight error, wait
-  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + RATIO_W + 2 + N + RANGE_W + 2 * N + COUNT_W +
+  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + 2 * PART_W + 2 + N + RANGE_W + 2 * N + COUNT_W +
       SIZE_W + 1 + WAIT_W;
 
   wire [STATE_W-1:0] step_state = {
@@ -186,7 +195,8 @@ module nyk_dm_dematch_lane #(
     c_count_reg,
     c_weight_reg,
     c_range_reg,
-    c_ratio_reg,
+    high_part,
+    low_part,
     c_weight_reg == {WEIGHT_W{1'b0}},
     {1'b0, c_weight_reg} == c_count_reg,
     c_received_reg,
@@ -254,7 +264,8 @@ module nyk_dm_dematch_lane #(
       a_count_reg    <= BLOCK_N;
       a_weight_reg   <= start_weight;
       a_range_reg    <= {1'b1, {RANGE_W{1'b0}}};
-      a_ratio_reg    <= start_ratio;
+      a_high_reg     <= {1'b0, start_ratio[RATIO_W-1:SPLIT_W], {RANGE_W{1'b0}}};
+      a_low_reg      <= {1'b0, start_ratio[SPLIT_W-1:0], {RANGE_W{1'b0}}};
       a_zero_reg     <= (start_weight == {WEIGHT_W{1'b0}});
       a_full_reg     <= ({1'b0, start_weight} == BLOCK_N);
       a_received_reg <= start_data;
@@ -266,7 +277,7 @@ module nyk_dm_dematch_lane #(
       a_error_reg    <= 1'b0;
       a_wait_reg     <= start_wait;
     end else begin
-      {a_count_reg, a_weight_reg, a_range_reg, a_ratio_reg, a_zero_reg, a_full_reg, a_received_reg,
+      {a_count_reg, a_weight_reg, a_range_reg, a_high_reg, a_low_reg, a_zero_reg, a_full_reg, a_received_reg,
        a_bottom_reg, a_upper_reg, a_carry_reg, a_shifts_reg, a_size_reg, a_error_reg,
        a_wait_reg} <= ring_state[STATE_W-2:0];
     end

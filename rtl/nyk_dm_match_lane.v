@@ -25,7 +25,9 @@ module nyk_dm_match_lane #(
   localparam WEIGHT_W = `NYK_DM_WEIGHT_W;
   localparam RANGE_W = `NYK_DM_RANGE_W;
   localparam RATIO_W = `NYK_DM_RATIO_W;
-  localparam WORK_STAGES = 3;
+  localparam WORK_STAGES = 4;
+  localparam SPLIT_W = RATIO_W / 2;
+  localparam PART_W = RANGE_W + 1 + SPLIT_W;
   localparam DELAY_STAGES = INTERLEAVE - WORK_STAGES;
   localparam PRODUCT_W = RANGE_W + 1 + RATIO_W;
   localparam CANDIDATE_W = COUNT_W + RATIO_W;
@@ -34,7 +36,7 @@ module nyk_dm_match_lane #(
 
   generate
     if (INTERLEAVE < WORK_STAGES) begin : g_interleave_check
-      nyk_dm_match_lane_interleave_below_3 u_interleave_check ();
+      nyk_dm_match_lane_interleave_below_4 u_interleave_check ();
     end
   endgenerate
 
@@ -44,7 +46,8 @@ module nyk_dm_match_lane #(
   reg  [ WEIGHT_W-1:0] a_weight_reg;  // w
   reg  [    RANGE_W:0] a_range_reg;  // R, 4096 before the first step
   reg  [  RANGE_W-1:0] a_window_reg;  // V
-  reg  [  RATIO_W-1:0] a_ratio_reg;  // (n - w) inv(n)
+  reg  [   PART_W-1:0] a_high_reg;  // R times the ratio's top 7 bits
+  reg  [   PART_W-1:0] a_low_reg;  // R times its bottom 7 bits
   reg                  a_zero_reg;  // w = 0
   reg                  a_full_reg;  // w = n
   reg  [        N-1:0] a_input_reg;  // unread input bits, next at N-1
@@ -52,7 +55,7 @@ module nyk_dm_match_lane #(
 
   // SPLIT PRODUCT
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-1:0] product = a_range_reg * a_ratio_reg;
+  wire [PRODUCT_W-1:0] product = {a_high_reg, {SPLIT_W{1'b0}}} + {{SPLIT_W{1'b0}}, a_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  RATIO_W-1:0] next_inverse;
 
@@ -138,22 +141,6 @@ module nyk_dm_match_lane #(
   wire [        N-2:0] output_next = {c_bit_reg, c_output_reg[N-2:1]};
   wire                 last_step = (c_count_reg == {COUNT_W{1'b0}});
 
-  // Loop state after the step: valid, n, w, R, V, ratio, w = 0, w = n, input, output
-  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + RANGE_W + RATIO_W + 2 + 2 * N - 1;
-
-  wire [STATE_W-1:0] step_state = {
-    c_valid_reg && !last_step,
-    c_count_reg,
-    c_weight_reg,
-    range_shifted,
-    window_shifted[2*RANGE_W-1:RANGE_W],
-    c_bit_reg ? c_one_ratio_reg : c_zero_ratio_reg,
-    c_weight_reg == {WEIGHT_W{1'b0}},
-    {1'b0, c_weight_reg} == c_count_reg,
-    c_input_reg << shift,
-    output_next
-  };
-
   always @(posedge clk) begin
     if (rst) begin
       done_valid <= 1'b0;
@@ -163,6 +150,53 @@ module nyk_dm_match_lane #(
       done_data  <= (c_valid_reg && last_step) ? {c_bit_reg, c_output_reg} : {N{1'b0}};
     end
   end
+
+  reg                d_valid_reg;
+  reg [ COUNT_W-1:0] d_count_reg;
+  reg [WEIGHT_W-1:0] d_weight_reg;
+  reg [   RANGE_W:0] d_range_reg;
+  reg [ RANGE_W-1:0] d_window_reg;
+  reg [ RATIO_W-1:0] d_ratio_reg;
+  reg                d_zero_reg;
+  reg                d_full_reg;
+  reg [       N-1:0] d_input_reg;
+  reg [       N-2:0] d_output_reg;
+
+  always @(posedge clk) begin
+    d_count_reg  <= c_count_reg;
+    d_weight_reg <= c_weight_reg;
+    d_range_reg  <= range_shifted;
+    d_window_reg <= window_shifted[2*RANGE_W-1:RANGE_W];
+    d_ratio_reg  <= c_bit_reg ? c_one_ratio_reg : c_zero_ratio_reg;
+    d_zero_reg   <= (c_weight_reg == {WEIGHT_W{1'b0}});
+    d_full_reg   <= ({1'b0, c_weight_reg} == c_count_reg);
+    d_input_reg  <= c_input_reg << shift;
+    d_output_reg <= output_next;
+  end
+
+  // PARTIAL PRODUCTS
+  // The next step's R times ratio is split in two halves here, so that
+  // the first stage only adds them.
+  wire [PART_W-1:0] high_part = d_range_reg * d_ratio_reg[RATIO_W-1:SPLIT_W];
+  wire [PART_W-1:0] low_part = d_range_reg * d_ratio_reg[SPLIT_W-1:0];
+
+  // Loop state after the step: valid, n, w, R, V, both partial products,
+  // w = 0, w = n, input, output
+  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + RANGE_W + 2 * PART_W + 2 + 2 * N - 1;
+
+  wire [STATE_W-1:0] step_state = {
+    d_valid_reg,
+    d_count_reg,
+    d_weight_reg,
+    d_range_reg,
+    d_window_reg,
+    high_part,
+    low_part,
+    d_zero_reg,
+    d_full_reg,
+    d_input_reg,
+    d_output_reg
+  };
 
   // SPARE STAGES
   wire [STATE_W-1:0] ring_state;
@@ -198,13 +232,14 @@ module nyk_dm_match_lane #(
       a_weight_reg <= start_weight;
       a_range_reg  <= {1'b1, {RANGE_W{1'b0}}};
       a_window_reg <= start_data[N-1-:RANGE_W];
-      a_ratio_reg  <= start_ratio;
+      a_high_reg   <= {1'b0, start_ratio[RATIO_W-1:SPLIT_W], {RANGE_W{1'b0}}};
+      a_low_reg    <= {1'b0, start_ratio[SPLIT_W-1:0], {RANGE_W{1'b0}}};
       a_zero_reg   <= (start_weight == {WEIGHT_W{1'b0}});
       a_full_reg   <= ({1'b0, start_weight} == BLOCK_N);
       a_input_reg  <= start_data << RANGE_W;
       a_output_reg <= {(N - 1) {1'b0}};
     end else begin
-      {a_count_reg, a_weight_reg, a_range_reg, a_window_reg, a_ratio_reg, a_zero_reg, a_full_reg,
+      {a_count_reg, a_weight_reg, a_range_reg, a_window_reg, a_high_reg, a_low_reg, a_zero_reg, a_full_reg,
        a_input_reg, a_output_reg} <= ring_state[STATE_W-2:0];
     end
   end
@@ -214,10 +249,12 @@ module nyk_dm_match_lane #(
       a_valid_reg <= 1'b0;
       b_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
+      d_valid_reg <= 1'b0;
     end else begin
       a_valid_reg <= start_valid || ring_state[STATE_W-1];
       b_valid_reg <= a_valid_reg;
       c_valid_reg <= b_valid_reg;
+      d_valid_reg <= c_valid_reg && !last_step;
     end
   end
 
