@@ -21,7 +21,7 @@ UNITS = ("nyk_dm_inverse_table", "nyk_dm_size_table", "nyk_dm_normalize", "nyk_d
 SIZING = {"tx_lanes": 10, "tx_interleave": 4, "rx_lanes": 20, "rx_interleave": 3}
 RANGE_BITS = 12
 WAIT_MAX = 7
-CHUNK_BITS = 32
+CHUNK_BITS = 24
 BLOCKS_PER_FRAME = 28
 
 
@@ -271,7 +271,7 @@ def check_match(checks, records, block, sizing, match_blocks):
 def check_dematch(checks, records, block, sizing, dematch_blocks, every_lane):
     inputs = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["D"]]
     results = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["R"]]
-    starts = [(int(f[0]), int(f[1])) for f in records["T"]]
+    starts = [(int(f[0]), int(f[1]), int(f[2])) for f in records["T"]]
     checks.expect(not records["X"], f"dematcher queue refused {len(records['X'])} blocks")
     if dematch_blocks is not None:
         checks.expect(len(inputs) == len(dematch_blocks),
@@ -291,10 +291,11 @@ def check_dematch(checks, records, block, sizing, dematch_blocks, every_lane):
         checks.expect(seen_cycle - cycle == latency,
                       f"dematcher block {index}: result {seen_cycle - cycle} cycles after block_valid, "
                       f"expected {latency}")
-    lanes = {lane for _, lane in starts}
+    lanes = {lane for _, lane, _ in starts}
+    waited = max((wait for _, _, wait in starts), default=0)
     if every_lane:
         checks.expect(len(lanes) == sizing["rx_lanes"], f"dematcher used lanes {sorted(lanes)}")
-    return len(lanes), errors
+    return len(lanes), errors, waited
 
 
 def check_loop(checks, records, block, match_blocks):
@@ -345,7 +346,7 @@ def main():
     records = read_trace(os.path.join(folder, "trace.txt"))
     checks = Checks()
     tx_lanes = check_match(checks, records, block, sizing, match_blocks)
-    rx_lanes, errors = check_dematch(checks, records, block, sizing, None if loop else dematch_blocks,
+    rx_lanes, errors, waited = check_dematch(checks, records, block, sizing, None if loop else dematch_blocks,
                                      args.case == "burst")
     if loop:
         check_loop(checks, records, block, match_blocks)
@@ -355,7 +356,8 @@ def main():
     if received == 0 or not match_blocks:
         checks.expect(False, "the case drove no block")
     print(f"{args.case} LIFT={args.lift}: {len(match_blocks)} matcher blocks on {tx_lanes} lanes, "
-          f"{received} received blocks on {rx_lanes} lanes ({errors} with a weight error), "
+          f"{received} received blocks on {rx_lanes} lanes ({errors} with a weight error, "
+          f"longest wait for a slot {waited} cycles), "
           f"{checks.passed} checks passed, {checks.failed} failed, {time.time() - start:.1f} s")
     return 0 if checks.failed == 0 and checks.passed > 0 else 1
 

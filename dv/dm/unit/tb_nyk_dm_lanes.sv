@@ -189,7 +189,7 @@ module tb_nyk_dm_lanes;
         last_activity = cycle;
       end
       for (int lane = 0; lane < RX_LANES; lane++) begin
-        if (u_dematch.start_valid[lane]) $fdisplay(log, "T %0d %0d", cycle, lane);
+        if (u_dematch.start_valid[lane]) $fdisplay(log, "T %0d %0d %0d", cycle, lane, u_dematch.start_wait);
       end
       if (!u_dematch.queue_ready && dematch_block_valid) $fdisplay(log, "X %0d refused", cycle);
       if (result_valid) begin
