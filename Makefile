@@ -10,6 +10,12 @@ PYTHON     ?= python3
 CPR_TOP    := nyk_cpr
 CPR_LIST   ?= rtl/nyk_cpr.f
 
+# Distribution matcher, in the product size and at LIFT = 32
+DM_TOP     := nyk_dm
+DM_LIST    ?= rtl/nyk_dm.f
+DM_LIST_Z32 ?= rtl/nyk_dm_z32.f
+DM_BUILDS  := $(DM_LIST) $(DM_LIST_Z32)
+
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
@@ -50,6 +56,26 @@ lint-cpr-slang:
 	  status=$$?; cat $(BUILD_DIR)/slang_cpr.log; \
 	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_cpr.log
 
+# The distribution matcher in both sizes
+.PHONY: lint-dm-verilator lint-dm-slang elab-dm
+
+lint: lint-dm-verilator lint-dm-slang
+
+lint-dm-verilator:
+	@for list in $(DM_BUILDS); do \
+	  echo "verilator -Wall $(DM_TOP) $$list"; \
+	  verilator --lint-only -Wall --top-module $(DM_TOP) -f $$list || exit 1; \
+	done
+
+lint-dm-slang:
+	@mkdir -p $(BUILD_DIR)
+	@for list in $(DM_BUILDS); do \
+	  echo "slang $(DM_TOP) $$list"; \
+	  slang --top $(DM_TOP) -Wextra --error-limit=50 -f $$list > $(BUILD_DIR)/slang_dm.log 2>&1; \
+	  status=$$?; cat $(BUILD_DIR)/slang_dm.log; \
+	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_dm.log || exit 1; \
+	done
+
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
@@ -71,6 +97,14 @@ elab: elab-cpr
 elab-cpr:
 	@echo "elab $(CPR_TOP)"
 	@$(call ELAB_CMD,$(CPR_TOP),$(CPR_LIST))
+
+elab: elab-dm
+
+elab-dm:
+	@for list in $(DM_BUILDS); do \
+	  echo "elab $(DM_TOP) $$list"; \
+	  $(call ELAB_CMD,$(DM_TOP),$$list) || exit 1; \
+	done
 
 # MODELS OUTSIDE CI
 model:

@@ -1,0 +1,2 @@
++define+NYK_LIFT=32
+-f rtl/nyk_dm.f
