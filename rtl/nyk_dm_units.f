@@ -10,6 +10,7 @@ rtl/nyk_dm_deframe.v
 rtl/nyk_dm_dematch.v
 rtl/nyk_dm_out.v
 // registers
+rtl/nyk_dm_axil.v
 rtl/nyk_dm_csr.v
 // top
 rtl/nyk_dm.v
