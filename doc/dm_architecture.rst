@@ -42,6 +42,21 @@ they leave the matcher, and a frame whose last block and last raw beat are
 written is offered to the codec, oldest first, under ``m_info_tready``. A
 buffer is granted again to ``nyk_dm_in`` once its last beat has been taken.
 
+The raw beats and the blocks are written into two stores, because the raw
+beats of one frame and the blocks of the same or the other frame can arrive
+in the same cycle and a store has one write port. The raw store holds both
+buffers whole (2 x 24Z/64 words of 64 bits), since a frame at W = 0 is raw
+throughout. The block store holds the 28 blocks of each buffer in rows of
+max(N, 64) bits, so a row is one block at Z >= 128 and gathers two or four
+blocks at Z = 64 and Z = 32. A frame at W >= 1 reads its first 28N/64 beats
+from the block store and the rest from the raw store.
+
+``nyk_dm_in`` keeps the client bits in a register of max(N, 64) + 64 bits
+with the first stream bit at the top. In each cycle it either appends a beat
+or takes a block or a raw beat, never both, so that each path holds one
+barrel shift. A frame needs at most 96 appends and 68 takes, well inside the
+shortest frame period.
+
 Receive
 -------
 
@@ -95,6 +110,9 @@ Unit interfaces
 
 Every valid below is a single-cycle pulse with its data, and none has a ready
 unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
+The units take the parameter ``LIFT``, and the lanes also ``LANES`` and
+``INTERLEAVE`` (TX_LANES and TX_INTERLEAVE, or RX_LANES and RX_INTERLEAVE, of
+the top).
 
 .. list-table::
    :header-rows: 1
@@ -114,6 +132,10 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
      - ``block_valid``, ``block_data`` (N, the block's first input bit at bit
        N-1, zeros below its k(W) bits), ``block_weight`` (7); ``block_ready``
        from the matcher (a lane slot is free)
+   * - nyk_dm_in
+     - nyk_dm_csr
+     - ``tx_underrun`` (a cycle with ``s_data_tready`` high and
+       ``s_data_tvalid`` low)
    * - nyk_dm_match
      - nyk_dm_frame
      - ``match_valid``, ``match_data`` (N, output bit i at bit i), in block
@@ -149,6 +171,24 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
      - units
      - ``tx_enable``, ``tx_weight``, ``rx_enable``, ``rx_weight``,
        ``rx_guard``
+
+The block handshake into the matcher is a transfer in the cycle in which
+``block_valid`` is high, and ``nyk_dm_in`` raises it only in a cycle in which
+``block_ready`` is high. ``raw_read_data`` is valid in the cycle after
+``raw_read_enable``, with ``raw_read_addr`` the beat of the frame and
+``raw_read_buffer`` its buffer.
+
+``nyk_dm_csr`` registers every event pulse once before the counters, as the
+codec's registers do, and sets an IRQ_STATUS bit at the end of the pulse's
+cycle. The pulses therefore come in the cycle that the Counters table of the
+interface specification names: ``rx_packet_*`` in the cycle of the packet's
+last beat and ``rx_framing_error`` in that of the beat that ends the frame.
+``rx_frame_begin`` and ``rx_begin_weight`` come in the cycle of the frame's
+first beat on ``s_info``, so STATUS.RX_W holds the W from the next cycle.
+``rx_busy`` is read as it is, so it must already be the level that
+STATUS.RX_BUSY shows in that cycle. The AXI4-Lite handshake sits in
+``nyk_dm_axil``, which holds the address and data until both have arrived and
+returns the response that the register decode gives.
 
 The checkers bound to the top (``dv/checkers/nyk_dm_checker.sv``) hold the
 concurrent assertions on every handshake, the weight of every matcher block,
