@@ -54,7 +54,7 @@ from the block store and the rest from the raw store.
 ``nyk_dm_in`` keeps the client bits in a register of max(N, 64) + 64 bits
 with the first stream bit at the top. In each cycle it either appends a beat
 or takes a block or a raw beat, never both, so that each path holds one
-barrel shift. A frame needs at most 96 appends and 68 takes, well inside the
+barrel shift. A frame needs at most 96 appends and 96 takes, well inside the
 shortest frame period.
 
 Receive

@@ -81,7 +81,7 @@ module nyk_dm_in #(
   // ONE OPERATION A CYCLE
   // Taking and appending are never done in the same cycle, so that each
   // path holds one barrel shift. A frame needs at most 96 appends and
-  // 68 takes in a frame period of at least 456 cycles.
+  // 96 takes in a frame period of at least 456 cycles.
   wire take_block = (state_reg == STATE_BLOCKS) && block_ready &&
       (count_reg >= {{(COUNT_W - SIZE_W) {1'b0}}, size_reg});
   wire take_raw = (state_reg == STATE_RAW) && (count_reg >= BEAT_BITS);
