@@ -1,0 +1,3 @@
++incdir+rtl
+dv/checkers/nyk_dm_checker.sv
+dv/checkers/nyk_dm_bind.sv
