@@ -88,7 +88,10 @@ module nyk_dm_in #(
   wire take = take_block || take_raw;
   wire active = (state_reg != STATE_IDLE) || tx_enable;
   wire room = count_reg <= ROOM_LIMIT;
-  wire start = (state_reg == STATE_IDLE) && tx_enable && frame_grant;
+  // A frame begins only with its first bit held, so that W is sampled no
+  // earlier than the cycle in which that bit's beat was taken.
+  wire start = (state_reg == STATE_IDLE) && tx_enable && frame_grant &&
+      (count_reg != {COUNT_W{1'b0}});
 
   assign s_data_tready = !rst && active && room && !take;
   assign tx_underrun   = s_data_tready && !s_data_tvalid;
