@@ -65,6 +65,29 @@ back from the deframe buffer into 64-bit beats. A timer started at the frame's
 last beat on ``s_info`` fixes the packet's first beat at
 t + 448 - (ceil(D(W)/64) - 1). The frame's buffers are freed after its packet.
 
+The gearbox works in two parts, so no wide shift depends on a running
+position within one cycle. The packer (``nyk_dm_out_pack``) places each result
+at its bit position as it arrives, with one right shift by 64 + N - k - f over
+three pipeline stages (f is the fill of the current word), and writes every
+completed 64-bit word into an even and an odd word store, so a result of more
+than 64 bits can complete two words at once. The part word left after block
+27 is kept in a register. At the packet's time the sequencer reads the words
+and then the raw beats, and the raw beats are shifted up by r = 28k mod 64 over
+two stages, each filling its top with the carry of the beat before.
+
+Every shaped frame that the deframer stores is announced with ``store_valid``,
+so the output unit knows the slot and k(W) of each result before it arrives.
+A frame that ends in a framing error can already have blocks in the
+dematcher. The deframer reports their number with ``abort_valid``, and the
+output unit drops that many results before it frees the buffer.
+
+The receive side holds two frames. By the codec's release latencies, frames
+two apart leave the codec at least 656 cycles apart (two periods of 456 cycles
+less the largest step of the release latency, 256 cycles), so a buffer is
+always free when a frame begins. A frame that still finds both buffers held is
+discarded as a framing error, and a packet whose start falls within the one
+being sent is dropped. Neither can happen within the codec's release rule.
+
 Sizing
 ------
 
@@ -131,12 +154,20 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
        bits), ``result_weight_error``, in block order
    * - nyk_dm_deframe
      - nyk_dm_out
-     - ``frame_valid`` at a frame's last beat with ``frame_weight`` (7),
-       ``frame_change``, ``frame_uncorrectable``, ``frame_rate`` (4),
-       ``frame_buffer``; ``raw_read_*`` read port of the frame buffers
+     - ``store_valid`` with ``store_buffer``, ``store_weight`` (7) in the
+       cycle after the first beat of a frame that is stored;
+       ``abort_valid`` with ``abort_buffer``, ``abort_blocks`` (5, the blocks
+       already handed to the dematcher) in the cycle after the beat that ends a
+       stored frame with a framing error; ``frame_valid`` in the cycle after a
+       frame's last beat with ``frame_weight`` (7), ``frame_change``,
+       ``frame_uncorrectable``, ``frame_rate`` (4), ``frame_buffer``;
+       ``raw_read_*`` read port of the frame buffers (``raw_read_enable``,
+       ``raw_read_buffer``, ``raw_read_addr`` (beat), ``raw_read_data`` (64)
+       one cycle later)
    * - nyk_dm_out
      - nyk_dm_deframe
-     - ``buffer_free`` with ``buffer_index`` after a packet's last beat
+     - ``buffer_free`` with ``buffer_index`` in the cycle of a packet's last
+       beat, or after the last result of a frame with a framing error
    * - nyk_dm_out
      - nyk_dm_csr
      - ``rx_packet_done``, ``rx_packet_shaped``, ``rx_packet_bad``,

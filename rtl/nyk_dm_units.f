@@ -8,6 +8,7 @@ rtl/nyk_dm_frame.v
 // receive
 rtl/nyk_dm_deframe.v
 rtl/nyk_dm_dematch.v
+rtl/nyk_dm_out_pack.v
 rtl/nyk_dm_out.v
 // registers
 rtl/nyk_dm_csr.v
