@@ -10,6 +10,12 @@ PYTHON     ?= python3
 CPR_TOP    := nyk_cpr
 CPR_LIST   ?= rtl/nyk_cpr.f
 
+# Distribution matcher, in the product size and at LIFT = 32
+DM_TOP     := nyk_dm
+DM_LIST    ?= rtl/nyk_dm.f
+DM_LIST_Z32 ?= rtl/nyk_dm_z32.f
+DM_BUILDS  := $(DM_LIST) $(DM_LIST_Z32)
+
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
@@ -50,14 +56,41 @@ lint-cpr-slang:
 	  status=$$?; cat $(BUILD_DIR)/slang_cpr.log; \
 	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_cpr.log
 
+# The distribution matcher in both sizes
+.PHONY: lint-dm-verilator lint-dm-slang elab-dm
+
+lint: lint-dm-verilator lint-dm-slang
+
+lint-dm-verilator:
+	@for list in $(DM_BUILDS); do \
+	  echo "verilator -Wall $(DM_TOP) $$list"; \
+	  verilator --lint-only -Wall --top-module $(DM_TOP) -f $$list || exit 1; \
+	done
+
+lint-dm-slang:
+	@mkdir -p $(BUILD_DIR)
+	@for list in $(DM_BUILDS); do \
+	  echo "slang $(DM_TOP) $$list"; \
+	  slang --top $(DM_TOP) -Wextra --error-limit=50 -f $$list > $(BUILD_DIR)/slang_dm.log 2>&1; \
+	  status=$$?; cat $(BUILD_DIR)/slang_dm.log; \
+	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_dm.log || exit 1; \
+	done
+
 # TESTS
+# With COVERAGE_DATA set, the Verilator benches are built with line and branch
+# coverage and write their data there, so that one run serves both targets.
+COVERAGE_DATA ?=
+
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS)
+	$(PYTHON) dv/run_tests.py -j $(JOBS) $(if $(COVERAGE_DATA),--coverage $(COVERAGE_DATA) --all)
 
 # LINE AND BRANCH COVERAGE OF THE RTL
 coverage:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --coverage $(BUILD_DIR)/coverage/data
 	$(PYTHON) dv/scripts/coverage_report.py --data $(BUILD_DIR)/coverage/data
+
+coverage-report:
+	$(PYTHON) dv/scripts/coverage_report.py --data $(or $(COVERAGE_DATA),$(BUILD_DIR)/coverage/data)
 
 # ELABORATION CHECK BY SYNTHESIS
 elab:
@@ -71,6 +104,14 @@ elab: elab-cpr
 elab-cpr:
 	@echo "elab $(CPR_TOP)"
 	@$(call ELAB_CMD,$(CPR_TOP),$(CPR_LIST))
+
+elab: elab-dm
+
+elab-dm:
+	@for list in $(DM_BUILDS); do \
+	  echo "elab $(DM_TOP) $$list"; \
+	  $(call ELAB_CMD,$(DM_TOP),$$list) || exit 1; \
+	done
 
 # MODELS OUTSIDE CI
 model:
@@ -140,14 +181,27 @@ mutants:
 PROOFS ?= $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 
+FORMAL_JOBS ?= 4
+
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; for proof in $(PROOFS); do \
-	  start=$$(date +%s); \
-	  if (cd formal && sby -f -d ../$(FORMAL_DIR)/$$proof $$proof.sby) > $(FORMAL_DIR)/$$proof.log 2>&1; \
-	  then result=PASS; else result=FAIL; status=1; fi; \
-	  echo "$$proof $$result ($$(( $$(date +%s) - start )) s)"; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOFS))); \
+	  status=$$?; cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOFS))) 2>/dev/null; \
+	  for proof in $(PROOFS); do [ -f $(FORMAL_DIR)/$$proof.result ] || { echo "$$proof FAIL (no result)"; status=1; }; done; \
+	  exit $$status
+
+# One proof; the result line is written whatever the outcome, and the target
+# fails with the proof
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $@; start=$$(date +%s); \
+	  if (cd formal && sby -f -d ../$(FORMAL_DIR)/$* $*.sby) > $(FORMAL_DIR)/$*.log 2>&1; \
+	  then result=PASS; else result=FAIL; fi; \
+	  echo "$* $$result ($$(( $$(date +%s) - start )) s)" > $@; \
+	  [ $$result = PASS ]
+
+.PHONY: FORCE coverage-report
+FORCE:
 
 clean:
 	rm -rf $(BUILD_DIR)

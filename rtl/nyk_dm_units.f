@@ -14,8 +14,10 @@ rtl/nyk_dm_frame.v
 // receive
 rtl/nyk_dm_deframe.v
 rtl/nyk_dm_dematch.v
+rtl/nyk_dm_out_pack.v
 rtl/nyk_dm_out.v
 // registers
+rtl/nyk_dm_axil.v
 rtl/nyk_dm_csr.v
 // top
 rtl/nyk_dm.v
