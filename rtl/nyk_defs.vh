@@ -244,7 +244,7 @@
 `define NYK_DM_SIZE_W 7          // k(W), up to 123
 `define NYK_DM_SHIFT_EXTRA 2     // shift count s is at most k(W) + 2
 `define NYK_DM_RAW_COLS 10       // raw client bits after the blocks, 10Z
-`define NYK_DM_WAIT_W 3          // cycles a received block may wait for a lane slot, up to 7
+`define NYK_DM_WAIT_W 2          // cycles a received block may wait for a lane slot, up to 3
 
 // DISTRIBUTION MATCHER: RECEIVE TIMING AND SIDEBAND
 `define NYK_DM_RX_LATENCY 448    // codec's last beat to the packet's last beat

@@ -70,7 +70,7 @@ module nyk_dm_dematch #(
   wire [      LANES*N-1:0] done_upper;
   wire [      LANES*N-1:0] done_carry;
   wire [LANES*RANGE_W-1:0] done_bottom;
-  wire [LANES*COUNT_W-1:0] done_shifts;
+  wire [LANES*COUNT_W-1:0] done_drop;
   wire [ LANES*SIZE_W-1:0] done_size;
   wire [        LANES-1:0] done_error;
   wire [ LANES*WAIT_W-1:0] done_wait;
@@ -96,7 +96,7 @@ module nyk_dm_dematch #(
           .done_upper  (done_upper[lane*N+:N]),
           .done_carry  (done_carry[lane*N+:N]),
           .done_bottom (done_bottom[lane*RANGE_W+:RANGE_W]),
-          .done_shifts (done_shifts[lane*COUNT_W+:COUNT_W]),
+          .done_drop   (done_drop[lane*COUNT_W+:COUNT_W]),
           .done_size   (done_size[lane*SIZE_W+:SIZE_W]),
           .done_error  (done_error[lane]),
           .done_wait   (done_wait[lane*WAIT_W+:WAIT_W])
@@ -109,7 +109,7 @@ module nyk_dm_dematch #(
   reg     [      N-1:0] merged_upper;
   reg     [      N-1:0] merged_carry;
   reg     [RANGE_W-1:0] merged_bottom;
-  reg     [COUNT_W-1:0] merged_shifts;
+  reg     [COUNT_W-1:0] merged_drop;
   reg     [ SIZE_W-1:0] merged_size;
   reg     [ WAIT_W-1:0] merged_wait;
   integer               index;
@@ -118,14 +118,14 @@ module nyk_dm_dematch #(
     merged_upper  = {N{1'b0}};
     merged_carry  = {N{1'b0}};
     merged_bottom = {RANGE_W{1'b0}};
-    merged_shifts = {COUNT_W{1'b0}};
+    merged_drop   = {COUNT_W{1'b0}};
     merged_size   = {SIZE_W{1'b0}};
     merged_wait   = {WAIT_W{1'b0}};
     for (index = 0; index < LANES; index = index + 1) begin
       merged_upper  = merged_upper | done_upper[index*N+:N];
       merged_carry  = merged_carry | done_carry[index*N+:N];
       merged_bottom = merged_bottom | done_bottom[index*RANGE_W+:RANGE_W];
-      merged_shifts = merged_shifts | done_shifts[index*COUNT_W+:COUNT_W];
+      merged_drop   = merged_drop | done_drop[index*COUNT_W+:COUNT_W];
       merged_size   = merged_size | done_size[index*SIZE_W+:SIZE_W];
       merged_wait   = merged_wait | done_wait[index*WAIT_W+:WAIT_W];
     end
@@ -142,7 +142,7 @@ module nyk_dm_dematch #(
       .index_upper        (merged_upper),
       .index_carry        (merged_carry),
       .index_bottom       (merged_bottom),
-      .index_shifts       (merged_shifts),
+      .index_drop         (merged_drop),
       .index_size         (merged_size),
       .index_error        (done_error != {LANES{1'b0}}),
       .index_wait         (merged_wait),

@@ -19,14 +19,14 @@ module nyk_dm_dematch_lane #(
     output wire                        slot_open,
 
     // INDEX OUT (every field zero while done_valid is low)
-    output reg                       done_valid,
-    output reg [         LIFT/2-1:0] done_upper,   // index bits above the bottom 12
-    output reg [         LIFT/2-1:0] done_carry,   // carries still to add to done_upper
-    output reg [`NYK_DM_RANGE_W-1:0] done_bottom,
-    output reg [`NYK_DM_COUNT_W-1:0] done_shifts,  // s
-    output reg [ `NYK_DM_SIZE_W-1:0] done_size,
-    output reg                       done_error,
-    output reg [         WAIT_W-1:0] done_wait
+    output wire                       done_valid,
+    output wire [         LIFT/2-1:0] done_upper,   // index bits above the bottom 12
+    output wire [         LIFT/2-1:0] done_carry,   // carries still to add to done_upper
+    output wire [`NYK_DM_RANGE_W-1:0] done_bottom,
+    output wire [`NYK_DM_COUNT_W-1:0] done_drop,    // m = 12 + s - k
+    output wire [ `NYK_DM_SIZE_W-1:0] done_size,
+    output wire                       done_error,
+    output wire [         WAIT_W-1:0] done_wait
 );
 
   localparam N = LIFT / 2;
@@ -43,6 +43,7 @@ module nyk_dm_dematch_lane #(
   localparam CANDIDATE_W = COUNT_W + RATIO_W;
   localparam [COUNT_W:0] BLOCK_N_WIDE = N;
   localparam [COUNT_W-1:0] BLOCK_N = BLOCK_N_WIDE[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] RANGE_BITS = RANGE_W;
 
   generate
     if (INTERLEAVE < WORK_STAGES) begin : g_interleave_check
@@ -63,7 +64,7 @@ module nyk_dm_dematch_lane #(
   reg  [  RANGE_W-1:0] a_bottom_reg;
   reg  [        N-1:0] a_upper_reg;
   reg  [        N-1:0] a_carry_reg;
-  reg  [  COUNT_W-1:0] a_shifts_reg;
+  reg  [  COUNT_W-1:0] a_drop_reg;  // shifts so far plus 12 - k, so m after the last step
   reg  [   SIZE_W-1:0] a_size_reg;
   reg                  a_error_reg;
   reg  [   WAIT_W-1:0] a_wait_reg;
@@ -87,6 +88,7 @@ module nyk_dm_dematch_lane #(
   reg [   RANGE_W:0] b_range_reg;
   reg [   RANGE_W:0] b_product_reg;
   reg [ RATIO_W-1:0] b_inverse_reg;  // inv(n - 1)
+  reg [ COUNT_W-1:0] b_gap_reg;  // n - 1 - w after the bit
   reg                b_zero_reg;
   reg                b_full_reg;
   reg                b_bit_reg;
@@ -94,7 +96,7 @@ module nyk_dm_dematch_lane #(
   reg [ RANGE_W-1:0] b_bottom_reg;
   reg [       N-1:0] b_upper_reg;
   reg [       N-1:0] b_carry_reg;
-  reg [ COUNT_W-1:0] b_shifts_reg;
+  reg [ COUNT_W-1:0] b_drop_reg;
   reg [  SIZE_W-1:0] b_size_reg;
   reg                b_error_reg;
   reg [  WAIT_W-1:0] b_wait_reg;
@@ -105,6 +107,7 @@ module nyk_dm_dematch_lane #(
     b_range_reg    <= a_range_reg;
     b_product_reg  <= product[PRODUCT_W-1:RATIO_W];
     b_inverse_reg  <= next_inverse;
+    b_gap_reg      <= a_count_reg - {1'b0, a_weight_reg} - {{(COUNT_W - 1) {1'b0}}, !bit_value};
     b_zero_reg     <= a_zero_reg;
     b_full_reg     <= a_full_reg;
     b_bit_reg      <= bit_value;
@@ -112,7 +115,7 @@ module nyk_dm_dematch_lane #(
     b_bottom_reg   <= a_bottom_reg;
     b_upper_reg    <= a_upper_reg;
     b_carry_reg    <= a_carry_reg;
-    b_shifts_reg   <= a_shifts_reg;
+    b_drop_reg     <= a_drop_reg;
     b_size_reg     <= a_size_reg;
     b_error_reg    <= a_error_reg || (forced && bit_value != a_received_reg[0]);
     b_wait_reg     <= a_wait_reg;
@@ -123,9 +126,8 @@ module nyk_dm_dematch_lane #(
   wire [RANGE_W:0] range_left = b_bit_reg ? b_range_reg - split : split;
   wire [3:0] shift;
   wire [RANGE_W:0] range_shifted;
-  wire [COUNT_W-1:0] next_gap = b_count_reg - {1'b0, b_weight_reg};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CANDIDATE_W-1:0] next_ratio = next_gap * b_inverse_reg;
+  wire [CANDIDATE_W-1:0] next_ratio = b_gap_reg * b_inverse_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nyk_dm_normalize u_normalize (
@@ -145,7 +147,7 @@ module nyk_dm_dematch_lane #(
   reg [ RANGE_W-1:0] c_bottom_reg;
   reg [       N-1:0] c_upper_reg;
   reg [       N-1:0] c_carry_reg;
-  reg [ COUNT_W-1:0] c_shifts_reg;
+  reg [ COUNT_W-1:0] c_drop_reg;
   reg [  SIZE_W-1:0] c_size_reg;
   reg                c_error_reg;
   reg [  WAIT_W-1:0] c_wait_reg;
@@ -163,7 +165,7 @@ module nyk_dm_dematch_lane #(
     c_bottom_reg   <= b_bottom_reg;
     c_upper_reg    <= b_upper_reg;
     c_carry_reg    <= b_carry_reg;
-    c_shifts_reg   <= b_shifts_reg;
+    c_drop_reg     <= b_drop_reg;
     c_size_reg     <= b_size_reg;
     c_error_reg    <= b_error_reg;
     c_wait_reg     <= b_wait_reg;
@@ -176,7 +178,7 @@ module nyk_dm_dematch_lane #(
   wire [RANGE_W:0] bottom_sum = {1'b0, c_bottom_reg} + {1'b0, c_added_reg};
   wire [N+RANGE_W-1:0] index_shifted = {c_upper_reg, bottom_sum[RANGE_W-1:0]} << c_shift_reg;
   wire [      N-1:0] carry_shifted = (c_carry_reg | {{(N - 1) {1'b0}}, bottom_sum[RANGE_W]}) << c_shift_reg;
-  wire [COUNT_W-1:0] shifts_next = c_shifts_reg + {{(COUNT_W - 4) {1'b0}}, c_shift_reg};
+  wire [COUNT_W-1:0] drop_next = c_drop_reg + {{(COUNT_W - 4) {1'b0}}, c_shift_reg};
   wire last_step = (c_count_reg == {COUNT_W{1'b0}});
 
   // PARTIAL PRODUCTS
@@ -186,7 +188,7 @@ module nyk_dm_dematch_lane #(
   wire [PART_W-1:0] low_part = c_range_reg * c_ratio_reg[SPLIT_W-1:0];
 
   // Loop state after the step: valid, n, w, R, both partial products, w = 0, w = n,
-  // received bits, bottom, upper, carry, s, k, weight error, wait
+  // received bits, bottom, upper, carry, m so far, k, weight error, wait
   localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + 2 * PART_W + 2 + N + RANGE_W + 2 * N + COUNT_W +
       SIZE_W + 1 + WAIT_W;
 
@@ -203,33 +205,22 @@ module nyk_dm_dematch_lane #(
     index_shifted[RANGE_W-1:0],
     index_shifted[N+RANGE_W-1:RANGE_W],
     carry_shifted,
-    shifts_next,
+    drop_next,
     c_size_reg,
     c_error_reg,
     c_wait_reg
   };
 
-  always @(posedge clk) begin
-    if (rst || !(c_valid_reg && last_step)) begin
-      done_valid  <= 1'b0;
-      done_upper  <= {N{1'b0}};
-      done_carry  <= {N{1'b0}};
-      done_bottom <= {RANGE_W{1'b0}};
-      done_shifts <= {COUNT_W{1'b0}};
-      done_size   <= {SIZE_W{1'b0}};
-      done_error  <= 1'b0;
-      done_wait   <= {WAIT_W{1'b0}};
-    end else begin
-      done_valid  <= 1'b1;
-      done_upper  <= index_shifted[N+RANGE_W-1:RANGE_W];
-      done_carry  <= carry_shifted;
-      done_bottom <= index_shifted[RANGE_W-1:0];
-      done_shifts <= shifts_next;
-      done_size   <= c_size_reg;
-      done_error  <= c_error_reg;
-      done_wait   <= c_wait_reg;
-    end
-  end
+  // The last step goes straight to the index unit, whose input register
+  // takes the lanes merged by OR.
+  assign done_valid  = c_valid_reg && last_step;
+  assign done_upper  = done_valid ? index_shifted[N+RANGE_W-1:RANGE_W] : {N{1'b0}};
+  assign done_carry  = done_valid ? carry_shifted : {N{1'b0}};
+  assign done_bottom = done_valid ? index_shifted[RANGE_W-1:0] : {RANGE_W{1'b0}};
+  assign done_drop   = done_valid ? drop_next : {COUNT_W{1'b0}};
+  assign done_size   = done_valid ? c_size_reg : {SIZE_W{1'b0}};
+  assign done_error  = done_valid && c_error_reg;
+  assign done_wait   = done_valid ? c_wait_reg : {WAIT_W{1'b0}};
 
   // SPARE STAGES
   wire [STATE_W-1:0] ring_state;
@@ -272,13 +263,13 @@ module nyk_dm_dematch_lane #(
       a_bottom_reg   <= {RANGE_W{1'b0}};
       a_upper_reg    <= {N{1'b0}};
       a_carry_reg    <= {N{1'b0}};
-      a_shifts_reg   <= {COUNT_W{1'b0}};
+      a_drop_reg     <= RANGE_BITS - {1'b0, start_size};
       a_size_reg     <= start_size;
       a_error_reg    <= 1'b0;
       a_wait_reg     <= start_wait;
     end else begin
       {a_count_reg, a_weight_reg, a_range_reg, a_high_reg, a_low_reg, a_zero_reg, a_full_reg, a_received_reg,
-       a_bottom_reg, a_upper_reg, a_carry_reg, a_shifts_reg, a_size_reg, a_error_reg,
+       a_bottom_reg, a_upper_reg, a_carry_reg, a_drop_reg, a_size_reg, a_error_reg,
        a_wait_reg} <= ring_state[STATE_W-2:0];
     end
   end

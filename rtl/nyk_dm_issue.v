@@ -23,7 +23,7 @@ module nyk_dm_issue #(
     output wire [`NYK_DM_WEIGHT_W-1:0] start_weight,
     output wire [ `NYK_DM_RATIO_W-1:0] start_ratio,   // split ratio of the first step
     output wire [  `NYK_DM_SIZE_W-1:0] start_size,
-    output wire [          WAIT_W-1:0] start_wait     // cycles spent in the queue
+    output wire [          WAIT_W-1:0] start_wait     // cycles since block_valid
 );
 
   localparam N = LIFT / 2;
@@ -68,9 +68,12 @@ module nyk_dm_issue #(
   reg  [    PTR_W-1:0] tail_reg;
   reg  [      PTR_W:0] count_reg;
 
-  wire                 push = block_valid && block_ready;
+  // A block that finds the queue empty and a lane open starts at once.
   wire                 head_valid = (count_reg != {(PTR_W + 1) {1'b0}});
-  wire                 pop = head_valid && (lane_open != {LANES{1'b0}});
+  wire                 any_open = (lane_open != {LANES{1'b0}});
+  wire                 pop = head_valid && any_open;
+  wire                 direct = !head_valid && block_valid && any_open;
+  wire                 push = block_valid && block_ready && !direct;
 
   assign block_ready = (count_reg != DEPTH[PTR_W:0]);
 
@@ -84,7 +87,7 @@ module nyk_dm_issue #(
       size_reg[tail_reg]   <= size;
     end
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (push && tail_reg == entry[PTR_W-1:0]) wait_reg[entry] <= {WAIT_W{1'b0}};
+      if (push && tail_reg == entry[PTR_W-1:0]) wait_reg[entry] <= {{(WAIT_W - 1) {1'b0}}, 1'b1};
       else if (wait_reg[entry] != {WAIT_W{1'b1}}) wait_reg[entry] <= wait_reg[entry] + 1'b1;
     end
   end
@@ -112,14 +115,14 @@ module nyk_dm_issue #(
 
   always @(posedge clk) begin
     if (rst) above_reg <= {LANES{1'b1}};
-    else if (pop) above_reg <= ~(({first_open[LANES-2:0], 1'b0}) - 1'b1);
+    else if (pop || direct) above_reg <= ~(({first_open[LANES-2:0], 1'b0}) - 1'b1);
   end
 
-  assign start_valid  = head_valid ? first_open : {LANES{1'b0}};
-  assign start_data   = data_reg[head_reg];
-  assign start_weight = weight_reg[head_reg];
-  assign start_ratio  = ratio_reg[head_reg];
-  assign start_size   = size_reg[head_reg];
-  assign start_wait   = wait_reg[head_reg];
+  assign start_valid  = (head_valid || block_valid) ? first_open : {LANES{1'b0}};
+  assign start_data   = head_valid ? data_reg[head_reg] : block_data;
+  assign start_weight = head_valid ? weight_reg[head_reg] : block_weight;
+  assign start_ratio  = head_valid ? ratio_reg[head_reg] : ratio_product[RATIO_W-1:0];
+  assign start_size   = head_valid ? size_reg[head_reg] : size;
+  assign start_wait   = head_valid ? wait_reg[head_reg] : {WAIT_W{1'b0}};
 
 endmodule

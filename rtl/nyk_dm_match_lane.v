@@ -71,6 +71,8 @@ module nyk_dm_match_lane #(
   reg [ RANGE_W-1:0] b_window_reg;
   reg [   RANGE_W:0] b_product_reg;  // (R * ratio) >> 14
   reg [ RATIO_W-1:0] b_inverse_reg;  // inv(n - 1)
+  reg [ COUNT_W-1:0] b_zero_gap_reg;  // n - 1 - w
+  reg [ COUNT_W-1:0] b_one_gap_reg;  // n - w
   reg                b_zero_reg;
   reg                b_full_reg;
   reg [       N-1:0] b_input_reg;
@@ -83,6 +85,8 @@ module nyk_dm_match_lane #(
     b_window_reg  <= a_window_reg;
     b_product_reg <= product[PRODUCT_W-1:RATIO_W];
     b_inverse_reg <= next_inverse;
+    b_zero_gap_reg <= a_count_reg - 1'b1 - {1'b0, a_weight_reg};
+    b_one_gap_reg <= a_count_reg - {1'b0, a_weight_reg};
     b_zero_reg    <= a_zero_reg;
     b_full_reg    <= a_full_reg;
     b_input_reg   <= a_input_reg;
@@ -95,11 +99,9 @@ module nyk_dm_match_lane #(
   wire [  RANGE_W:0] split = b_zero_reg ? b_range_reg : (b_full_reg ? {(RANGE_W + 1) {1'b0}} : b_product_reg);
   wire one = ({1'b0, b_window_reg} >= split);
   wire [RANGE_W-1:0] window_left = b_window_reg - split[RANGE_W-1:0];  // used only when V >= T0
-  wire [COUNT_W-1:0] zero_count = b_count_reg - 1'b1 - {1'b0, b_weight_reg};
-  wire [COUNT_W-1:0] one_count = b_count_reg - {1'b0, b_weight_reg};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CANDIDATE_W-1:0] zero_candidate = zero_count * b_inverse_reg;
-  wire [CANDIDATE_W-1:0] one_candidate = one_count * b_inverse_reg;
+  wire [CANDIDATE_W-1:0] zero_candidate = b_zero_gap_reg * b_inverse_reg;
+  wire [CANDIDATE_W-1:0] one_candidate = b_one_gap_reg * b_inverse_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg c_valid_reg;
