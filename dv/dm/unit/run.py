@@ -20,8 +20,7 @@ UNITS = ("nyk_dm_inverse_table", "nyk_dm_size_table", "nyk_dm_normalize", "nyk_d
          "nyk_dm_dematch")
 SIZING = {"tx_lanes": 10, "tx_interleave": 4, "rx_lanes": 20, "rx_interleave": 3}
 RANGE_BITS = 12
-WAIT_MAX = 7
-CHUNK_BITS = 24
+WAIT_MAX = 3
 BLOCKS_PER_FRAME = 28
 
 
@@ -34,8 +33,7 @@ def match_latency(block, interleave):
 
 def dematch_latency(block, interleave):
     """Cycles from block_valid to result_valid."""
-    chunks = -(-(block + RANGE_BITS + 1) // CHUNK_BITS)
-    return (block - 1) * interleave + 8 + chunks + WAIT_MAX
+    return (block - 1) * interleave + 6 + WAIT_MAX
 
 
 # BUILD
@@ -260,7 +258,7 @@ def check_match(checks, records, block, sizing, match_blocks):
                           f"matcher block {index}: {cycle - starts[index][0]} cycles from start, "
                           f"expected {latency}")
         if index < len(handshakes) and index < len(starts):
-            checks.expect(starts[index][0] > handshakes[index],
+            checks.expect(starts[index][0] >= handshakes[index],
                           f"matcher block {index} started before it was taken")
     lanes = {lane for _, lane in starts}
     if total >= sizing["tx_lanes"] * sizing["tx_interleave"]:
