@@ -27,14 +27,25 @@ beginning it samples TX_ENABLE and W, tells the frame unit (``begin_valid``,
 its raw bits to the frame unit as 64-bit beats, in stream order. At W = 0 it
 sends 24Z/64 raw beats and no block.
 
-``nyk_dm_match`` holds TX_LANES lanes. Blocks are assigned to lanes in turn
-and each lane interleaves TX_INTERLEAVE blocks in its loop pipeline, taking
-one step of one block a cycle. The ratios (n - w) inv(n) of both possible next
-states are formed a step ahead, so the loop holds one multiply of R by a
-ratio, the compare with V, the subtract and the normalizing shift. Every block
-takes the same number of cycles, so blocks leave in the order they entered,
-one a cycle at most, and no reorder buffer is needed. A lane reads the block's
-input bits from its own copy, left aligned, one bit per doubling.
+``nyk_dm_match`` holds TX_LANES lanes, and each lane interleaves
+TX_INTERLEAVE blocks in its loop pipeline, taking one step of one block a
+cycle. A block that is handed over waits in a queue of two blocks
+(``block_ready`` is high while the queue has room) until the next lane in turn
+has a free slot at its entry, and starts in the handover cycle itself when the
+queue is empty and a slot is free. The loop has four stages:
+
+#. T0 as the sum of the two partial products of R by the ratio.
+#. The compare with V, the subtract, and the ratios (n - w) inv(n) of both
+   possible next states.
+#. The normalizing shift of R and V, with V taking the next input bits, and the
+   choice of the next ratio by the bit.
+#. The two partial products of the new R by the top and bottom 7 bits of the
+   ratio.
+
+Every block takes the same number of cycles from its start, so blocks leave in
+the order they started, one a cycle at most, and no reorder buffer is needed.
+A lane reads the block's input bits from its own copy, left aligned, one bit
+per doubling.
 
 ``nyk_dm_frame`` keeps two frame buffers of 24Z/64 words of 64 bits in
 ``nyk_ram_1r1w``. Raw beats are written at their place as they come, blocks as
@@ -67,12 +78,29 @@ as soon as its N bits are in (two beats at Z = 256). At a frame's last beat it
 passes the frame's descriptor (W, guard flag, rate, uncorrectable flag) to
 ``nyk_dm_out``, or a framing error that discards it.
 
-``nyk_dm_dematch`` holds RX_LANES lanes of RX_INTERLEAVE blocks each. Its loop
-is the matcher's without the compare, because the received bit is known. The
-index low is added outside the loop in carry-save form (the bottom register
-and a carry vector that shift with it), and the carries are resolved with the
-final round-up over several cycles after the block's last step, so no wide add
-sits in one cycle. Results leave in block order.
+``nyk_dm_dematch`` holds RX_LANES lanes of RX_INTERLEAVE blocks each, behind
+a queue of four blocks with no ready. Its loop is the matcher's without the
+compare, because the received bit is known, in three stages:
+
+#. T0 from the partial products, and the bit, forced to 0 at w = 0 and to 1
+   at w = n.
+#. The subtract, the normalizing shift of R and the next ratio.
+#. The index update and the partial products of the next step.
+
+The index low is kept in carry-save form: a 12-bit bottom register, the bits
+above it and a carry vector, all shifting together. A carry out of the bottom
+sets the lowest bit of the carry vector, which is always clear at that point,
+because after a carry the interval ends below the next multiple of 4096 until
+the next doubling. A shift counter starts at 12 - k(W), so it ends as
+m = 12 + s - k(W).
+
+The lanes finish one block a cycle at most, so one index unit serves them all.
+It takes low + 2^m - 1 as three addends compressed to two, adds them in 16-bit
+chunks for a carry in of 0 and of 1, and in the next cycle selects the chunks
+by their carries and takes k(W) bits from bit m. A block that waited in the
+queue is then held back by the cycles it did not wait, up to 3, so that every
+result leaves a fixed number of cycles after its ``block_valid``, in block
+order.
 
 ``nyk_dm_out`` stores each frame's 28 results and, at its fixed time, sends
 the packet: a gearbox joins the results' k(W) bits and then the raw bits read
@@ -114,19 +142,53 @@ Sizing
      - Reason
    * - TX_LANES x TX_INTERLEAVE
      - 10 x 4
-     - 28 blocks of N + 2 cycles per lane turn take about 364 cycles, 25%
-       inside the shortest frame (456 cycles)
+     - a block holds its slot for 4N = 512 cycles, so the 40 slots take the 28
+       blocks of a frame in 358 cycles, 21% inside the shortest frame (456
+       cycles)
    * - RX_LANES x RX_INTERLEAVE
-     - 14 x 2
-     - every block of a frame starts as it arrives; with bursts 200 cycles
-       apart the second frame's blocks wait at most about 60 cycles for a
-       slot, which the 448-cycle latency covers
+     - 20 x 3
+     - the loop needs three stages at 600 MHz, because the multiply of R by
+       the ratio alone takes most of a cycle; L x P >= 56 holds the blocks of
+       two frames 200 cycles apart at once, so no block waits for a slot
 
-The receive latency budget at Z = 256, for the second of two frames 200
-cycles apart: its last block arrives about 56 cycles after its first beat,
-waits up to about 60 cycles, takes about 2(N + 2) = 260 cycles and its carry
-resolution, and its packet then needs its last block's bits and 40 raw beats.
-The packet's last beat at t + 448 leaves about 50 cycles of margin.
+The planned 14 x 2 does not fit. Besides its two-stage loop, blocks that come
+every second cycle would all meet the same phase of a two-stage loop, so only
+14 of a frame's 28 blocks could start without waiting. At 20 x 3 blocks two
+cycles apart fall on the three phases in turn. In ``dm_unit_burst_z256``
+(frames of 28 blocks, one every second cycle, last beats 200 cycles apart) no
+block waited for a slot.
+
+Lane timing
+~~~~~~~~~~~
+
+The cycles below are fixed for every block. The matcher's are counted from the
+cycle in which the block starts in a lane, which is its handover cycle when the
+queue is empty and a slot is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+     - LIFT 256
+     - LIFT 32
+   * - matcher start
+     - ``match_valid``
+     - 4(N - 1) + 5
+     - 513
+     - 65
+   * - ``block_valid`` of the dematcher
+     - ``result_valid``
+     - 3(N - 1) + 9
+     - 390
+     - 54
+
+The receive latency budget at Z = 256: block 27 of a frame is complete on
+``s_info`` 40 cycles before the frame's last beat t, and with one cycle in the
+deframer its result is held from t + 351. The packet's first beat, which
+carries the weight-error flag of all 28 blocks, is at t + 355 for W >= 56, so
+the output unit has 4 cycles between the last result and the packet.
 
 Unit interfaces
 ---------------
@@ -154,7 +216,7 @@ the top).
      - nyk_dm_match
      - ``block_valid``, ``block_data`` (N, the block's first input bit at bit
        N-1, zeros below its k(W) bits), ``block_weight`` (7); ``block_ready``
-       from the matcher (a lane slot is free)
+       from the matcher (its queue has room)
    * - nyk_dm_in
      - nyk_dm_csr
      - ``tx_underrun`` (a cycle with ``s_data_tready`` high and
