@@ -15,6 +15,7 @@ sys.path.insert(0, os.path.join(ROOT, "model"))
 from dm import arith  # noqa: E402
 
 BENCH = os.path.join(HERE, "tb_nyk_dm_lanes.sv")
+COVERAGE = os.environ.get("NYK_COVERAGE")
 UNITS = ("nyk_dm_inverse_table", "nyk_dm_size_table", "nyk_dm_normalize", "nyk_dm_issue",
          "nyk_dm_match_lane", "nyk_dm_dematch_lane", "nyk_dm_dematch_index", "nyk_dm_match",
          "nyk_dm_dematch")
@@ -38,20 +39,23 @@ def dematch_latency(block, interleave):
 
 # BUILD
 
-def sources():
+def sources(rtl):
+    """The lane sources in the order of rtl/nyk_dm_units.f, taken from rtl."""
     with open(os.path.join(ROOT, "rtl", "nyk_dm_units.f")) as handle:
         listed = [line.split()[0] for line in handle if line.strip() and not line.startswith("//")]
-    files = [os.path.join(ROOT, name) for name in listed
+    files = [os.path.join(rtl, os.path.basename(name)) for name in listed
              if os.path.splitext(os.path.basename(name))[0] in UNITS]
+    if not all(os.path.exists(path) for path in files):
+        raise SystemExit(f"FAIL: lane sources missing from {rtl}")
     if len(files) != len(UNITS):
         raise SystemExit("FAIL: rtl/nyk_dm_units.f does not list every lane source")
     return files + [BENCH]
 
 
-def build(lift, sizing, folder):
+def build(lift, sizing, folder, rtl):
     os.makedirs(folder, exist_ok=True)
     binary = os.path.join(folder, "obj", "Vtb_nyk_dm_lanes")
-    files = sources()
+    files = sources(rtl)
     inputs = files + [os.path.join(ROOT, "rtl", "nyk_defs.vh"), os.path.abspath(__file__)]
     with open(os.path.join(folder, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -65,6 +69,8 @@ def build(lift, sizing, folder):
                    "-Wno-lint", "-Wno-style", "--top-module", "tb_nyk_dm_lanes",
                    "-I" + os.path.join(ROOT, "rtl"), "--Mdir", os.path.join(folder, "obj"),
                    "-o", "Vtb_nyk_dm_lanes"] + defines + files
+        if COVERAGE:
+            command += ["--coverage-line", "--coverage-user"]
         log_path = os.path.join(folder, "build.log")
         try:
             with open(log_path, "w") as log:
@@ -104,7 +110,9 @@ def random_inputs(rng, block, per_weight, weights):
     blocks = []
     for weight in weights:
         k = arith.size(block, weight)
-        values = [0, (1 << k) - 1] + [random_value(rng, k) for _ in range(per_weight)]
+        # Powers of two carry the round-up across many bits of the index
+        values = [0, (1 << k) - 1, 1 << (k - 1), 1 << (k // 2), 1]
+        values += [random_value(rng, k) for _ in range(per_weight)]
         blocks += [(weight, x) for x in values]
     return blocks
 
@@ -149,7 +157,7 @@ def frame_schedule(count, block, first, frame_gap):
     return cycles
 
 
-CASES = ("exhaustive", "random", "errors", "burst")
+CASES = ("exhaustive", "random", "errors", "burst", "crowd")
 
 
 def make_case(name, block, seed):
@@ -191,6 +199,19 @@ def make_case(name, block, seed):
             dematch_blocks.append((cycle, weight, bits))
         # The matcher is offered blocks in every cycle, so its queue stays full
         match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 4, weights)]
+    elif name == "crowd":
+        # Runs of 45 blocks three cycles apart meet one phase of the loop, so
+        # after 20 blocks the rest wait one or two cycles for a slot.
+        if block < 64:
+            raise SystemExit("FAIL: blocks at LIFT 32 are too short to fill a phase")
+        inputs = random_inputs(rng, block, 1, weights)
+        for run in range(3):
+            first = 10 + run * (4 * block * 3) + run
+            for position in range(45):
+                weight, x = inputs[int(rng.integers(0, len(inputs)))]
+                bits = arith.match(x, arith.size(block, weight), weight, block)
+                dematch_blocks.append((first + 3 * position, weight, bits))
+        match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 0, weights)]
     return match_blocks, dematch_blocks, loop
 
 
@@ -311,6 +332,9 @@ def main():
     parser.add_argument("--lift", type=int, default=256, choices=(32, 64, 128, 256))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"),
+                        help="folder to take the lane sources from, for example a copy with a planted bug")
+    parser.add_argument("--build", help="build and run folder")
     for key, value in SIZING.items():
         parser.add_argument("--" + key.replace("_", "-"), type=int, default=value)
     args = parser.parse_args()
@@ -318,8 +342,12 @@ def main():
     block = args.lift // 2
 
     tag = f"z{args.lift}_tx{sizing['tx_lanes']}x{sizing['tx_interleave']}_rx{sizing['rx_lanes']}x{sizing['rx_interleave']}"
-    build_folder = os.path.join(os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build")), "dm_unit", tag)
-    binary = build(args.lift, sizing, build_folder)
+    if COVERAGE:
+        tag += "_cov"
+    build_folder = args.build or os.path.join(os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build")),
+                                              "dm_unit", tag)
+    build_folder = os.path.abspath(build_folder)
+    binary = build(args.lift, sizing, build_folder, os.path.abspath(args.rtl))
     folder = os.path.join(build_folder, f"{args.case}_s{args.seed}")
     os.makedirs(folder, exist_ok=True)
     for stale in ("trace.txt", "sim.log"):
@@ -329,6 +357,10 @@ def main():
     match_blocks, dematch_blocks, loop = make_case(args.case, block, args.seed)
     write_case(folder, block, match_blocks, dematch_blocks)
     command = [binary, f"+data={folder}"] + (["+loop"] if loop else [])
+    if COVERAGE:
+        os.makedirs(COVERAGE, exist_ok=True)
+        data = f"dm_unit_{args.case}_z{args.lift}_s{args.seed}.dat"
+        command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, data)}")
     start = time.time()
     try:
         with open(os.path.join(folder, "sim.log"), "w") as log:
@@ -351,6 +383,8 @@ def main():
     received = len(records["D"])
     if args.case == "errors":
         checks.expect(errors > 0, "no received block had a weight error")
+    if args.case == "crowd":
+        checks.expect(waited == 2, f"the longest wait for a slot was {waited} cycles, where the case makes 2")
     if received == 0 or not match_blocks:
         checks.expect(False, "the case drove no block")
     print(f"{args.case} LIFT={args.lift}: {len(match_blocks)} matcher blocks on {tx_lanes} lanes, "
