@@ -36,8 +36,12 @@ module nyk_dm_dematch_lane #(
   localparam RATIO_W = `NYK_DM_RATIO_W;
   localparam SIZE_W = `NYK_DM_SIZE_W;
   localparam WORK_STAGES = 3;
-  localparam SPLIT_W = RATIO_W / 2;
-  localparam PART_W = RANGE_W + 1 + SPLIT_W;
+  localparam LOW_W = 4;  // ratio bits of each partial product
+  localparam MID_W = 5;
+  localparam HIGH_W = RATIO_W - LOW_W - MID_W;
+  localparam LOW_PART_W = RANGE_W + 1 + LOW_W;
+  localparam MID_PART_W = RANGE_W + 1 + MID_W;
+  localparam HIGH_PART_W = RANGE_W + 1 + HIGH_W;
   localparam DELAY_STAGES = INTERLEAVE - WORK_STAGES;
   localparam PRODUCT_W = RANGE_W + 1 + RATIO_W;
   localparam CANDIDATE_W = COUNT_W + RATIO_W;
@@ -52,30 +56,32 @@ module nyk_dm_dematch_lane #(
   endgenerate
 
   // STEP START
-  reg                  a_valid_reg;
-  reg  [  COUNT_W-1:0] a_count_reg;  // n
-  reg  [ WEIGHT_W-1:0] a_weight_reg;  // w
-  reg  [    RANGE_W:0] a_range_reg;  // R, 4096 before the first step
-  reg  [   PART_W-1:0] a_high_reg;  // R times the ratio's top 7 bits
-  reg  [   PART_W-1:0] a_low_reg;  // R times its bottom 7 bits
-  reg                  a_zero_reg;  // w = 0
-  reg                  a_full_reg;  // w = n
-  reg  [        N-1:0] a_received_reg;  // bits still to step, next at bit 0
-  reg  [  RANGE_W-1:0] a_bottom_reg;
-  reg  [        N-1:0] a_upper_reg;
-  reg  [        N-1:0] a_carry_reg;
-  reg  [  COUNT_W-1:0] a_drop_reg;  // shifts so far plus 12 - k, so m after the last step
-  reg  [   SIZE_W-1:0] a_size_reg;
-  reg                  a_error_reg;
-  reg  [   WAIT_W-1:0] a_wait_reg;
+  reg a_valid_reg;
+  reg [COUNT_W-1:0] a_count_reg;  // n
+  reg [WEIGHT_W-1:0] a_weight_reg;  // w
+  reg [RANGE_W:0] a_range_reg;  // R, 4096 before the first step
+  reg [HIGH_PART_W-1:0] a_high_reg;  // R times the ratio's top 5 bits
+  reg [MID_PART_W-1:0] a_mid_reg;  // R times its middle 5 bits
+  reg [LOW_PART_W-1:0] a_low_reg;  // R times its bottom 4 bits
+  reg a_zero_reg;  // w = 0
+  reg a_full_reg;  // w = n
+  reg [N-1:0] a_received_reg;  // bits still to step, next at bit 0
+  reg [RANGE_W-1:0] a_bottom_reg;
+  reg [N-1:0] a_upper_reg;
+  reg [N-1:0] a_carry_reg;
+  reg [COUNT_W-1:0] a_drop_reg;  // shifts so far plus 12 - k, so m after the last step
+  reg [SIZE_W-1:0] a_size_reg;
+  reg a_error_reg;
+  reg [WAIT_W-1:0] a_wait_reg;
 
   // SPLIT PRODUCT AND FORCED BITS
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-1:0] product = {a_high_reg, {SPLIT_W{1'b0}}} + {{SPLIT_W{1'b0}}, a_low_reg};
+  wire [PRODUCT_W-1:0] product = {a_high_reg, {(LOW_W + MID_W) {1'b0}}} + {{HIGH_W{1'b0}}, a_mid_reg, {LOW_W{1'b0}}}
+      + {{(HIGH_W + MID_W) {1'b0}}, a_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  RATIO_W-1:0] next_inverse;
-  wire                 forced = a_zero_reg || a_full_reg;
-  wire                 bit_value = a_zero_reg ? 1'b0 : (a_full_reg ? 1'b1 : a_received_reg[0]);
+  wire [RATIO_W-1:0] next_inverse;
+  wire forced = a_zero_reg || a_full_reg;
+  wire bit_value = a_zero_reg ? 1'b0 : (a_full_reg ? 1'b1 : a_received_reg[0]);
 
   nyk_dm_inverse_table u_inverse (
       .count  (a_count_reg - 1'b1),
@@ -86,11 +92,9 @@ module nyk_dm_dematch_lane #(
   reg [ COUNT_W-1:0] b_count_reg;  // n - 1
   reg [WEIGHT_W-1:0] b_weight_reg;  // w after the bit
   reg [   RANGE_W:0] b_range_reg;
-  reg [   RANGE_W:0] b_product_reg;
+  reg [   RANGE_W:0] b_split_reg;  // T0
   reg [ RATIO_W-1:0] b_inverse_reg;  // inv(n - 1)
   reg [ COUNT_W-1:0] b_gap_reg;  // n - 1 - w after the bit
-  reg                b_zero_reg;
-  reg                b_full_reg;
   reg                b_bit_reg;
   reg [       N-1:0] b_received_reg;
   reg [ RANGE_W-1:0] b_bottom_reg;
@@ -102,28 +106,25 @@ module nyk_dm_dematch_lane #(
   reg [  WAIT_W-1:0] b_wait_reg;
 
   always @(posedge clk) begin
-    b_count_reg    <= a_count_reg - 1'b1;
-    b_weight_reg   <= a_weight_reg - {{(WEIGHT_W - 1) {1'b0}}, bit_value};
-    b_range_reg    <= a_range_reg;
-    b_product_reg  <= product[PRODUCT_W-1:RATIO_W];
-    b_inverse_reg  <= next_inverse;
-    b_gap_reg      <= a_count_reg - {1'b0, a_weight_reg} - {{(COUNT_W - 1) {1'b0}}, !bit_value};
-    b_zero_reg     <= a_zero_reg;
-    b_full_reg     <= a_full_reg;
-    b_bit_reg      <= bit_value;
+    b_count_reg <= a_count_reg - 1'b1;
+    b_weight_reg <= a_weight_reg - {{(WEIGHT_W - 1) {1'b0}}, bit_value};
+    b_range_reg <= a_range_reg;
+    b_split_reg    <= a_zero_reg ? a_range_reg : (a_full_reg ? {(RANGE_W + 1) {1'b0}} : product[PRODUCT_W-1:RATIO_W]);
+    b_inverse_reg <= next_inverse;
+    b_gap_reg <= a_count_reg - {1'b0, a_weight_reg} - {{(COUNT_W - 1) {1'b0}}, !bit_value};
+    b_bit_reg <= bit_value;
     b_received_reg <= a_received_reg >> 1;
-    b_bottom_reg   <= a_bottom_reg;
-    b_upper_reg    <= a_upper_reg;
-    b_carry_reg    <= a_carry_reg;
-    b_drop_reg     <= a_drop_reg;
-    b_size_reg     <= a_size_reg;
-    b_error_reg    <= a_error_reg || (forced && bit_value != a_received_reg[0]);
-    b_wait_reg     <= a_wait_reg;
+    b_bottom_reg <= a_bottom_reg;
+    b_upper_reg <= a_upper_reg;
+    b_carry_reg <= a_carry_reg;
+    b_drop_reg <= a_drop_reg;
+    b_size_reg <= a_size_reg;
+    b_error_reg <= a_error_reg || (forced && bit_value != a_received_reg[0]);
+    b_wait_reg <= a_wait_reg;
   end
 
   // RANGE UPDATE AND NEXT RATIO
-  wire [  RANGE_W:0] split = b_zero_reg ? b_range_reg : (b_full_reg ? {(RANGE_W + 1) {1'b0}} : b_product_reg);
-  wire [RANGE_W:0] range_left = b_bit_reg ? b_range_reg - split : split;
+  wire [RANGE_W:0] range_left = b_bit_reg ? b_range_reg - b_split_reg : b_split_reg;
   wire [3:0] shift;
   wire [RANGE_W:0] range_shifted;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,7 +160,7 @@ module nyk_dm_dematch_lane #(
     c_weight_reg   <= b_weight_reg;
     c_range_reg    <= range_shifted;
     c_ratio_reg    <= next_ratio[RATIO_W-1:0];
-    c_added_reg    <= b_bit_reg ? split[RANGE_W-1:0] : {RANGE_W{1'b0}};
+    c_added_reg    <= b_bit_reg ? b_split_reg[RANGE_W-1:0] : {RANGE_W{1'b0}};
     c_shift_reg    <= shift;
     c_received_reg <= b_received_reg;
     c_bottom_reg   <= b_bottom_reg;
@@ -182,14 +183,15 @@ module nyk_dm_dematch_lane #(
   wire last_step = (c_count_reg == {COUNT_W{1'b0}});
 
   // PARTIAL PRODUCTS
-  // The next step's R times ratio is split in two halves beside the index
+  // The next step's R times ratio is split in three parts beside the index
   // update, so that the first stage only adds them.
-  wire [PART_W-1:0] high_part = c_range_reg * c_ratio_reg[RATIO_W-1:SPLIT_W];
-  wire [PART_W-1:0] low_part = c_range_reg * c_ratio_reg[SPLIT_W-1:0];
+  wire [HIGH_PART_W-1:0] high_part = c_range_reg * c_ratio_reg[RATIO_W-1:LOW_W+MID_W];
+  wire [MID_PART_W-1:0] mid_part = c_range_reg * c_ratio_reg[LOW_W+MID_W-1:LOW_W];
+  wire [LOW_PART_W-1:0] low_part = c_range_reg * c_ratio_reg[LOW_W-1:0];
 
-  // Loop state after the step: valid, n, w, R, both partial products, w = 0, w = n,
+  // Loop state after the step: valid, n, w, R, the partial products, w = 0, w = n,
   // received bits, bottom, upper, carry, m so far, k, weight error, wait
-  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + 2 * PART_W + 2 + N + RANGE_W + 2 * N + COUNT_W +
+  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + HIGH_PART_W + MID_PART_W + LOW_PART_W + 2 + N + RANGE_W + 2 * N + COUNT_W +
       SIZE_W + 1 + WAIT_W;
 
   wire [STATE_W-1:0] step_state = {
@@ -198,6 +200,7 @@ module nyk_dm_dematch_lane #(
     c_weight_reg,
     c_range_reg,
     high_part,
+    mid_part,
     low_part,
     c_weight_reg == {WEIGHT_W{1'b0}},
     {1'b0, c_weight_reg} == c_count_reg,
@@ -255,8 +258,9 @@ module nyk_dm_dematch_lane #(
       a_count_reg    <= BLOCK_N;
       a_weight_reg   <= start_weight;
       a_range_reg    <= {1'b1, {RANGE_W{1'b0}}};
-      a_high_reg     <= {1'b0, start_ratio[RATIO_W-1:SPLIT_W], {RANGE_W{1'b0}}};
-      a_low_reg      <= {1'b0, start_ratio[SPLIT_W-1:0], {RANGE_W{1'b0}}};
+      a_high_reg     <= {1'b0, start_ratio[RATIO_W-1:LOW_W+MID_W], {RANGE_W{1'b0}}};
+      a_mid_reg      <= {1'b0, start_ratio[LOW_W+MID_W-1:LOW_W], {RANGE_W{1'b0}}};
+      a_low_reg      <= {1'b0, start_ratio[LOW_W-1:0], {RANGE_W{1'b0}}};
       a_zero_reg     <= (start_weight == {WEIGHT_W{1'b0}});
       a_full_reg     <= ({1'b0, start_weight} == BLOCK_N);
       a_received_reg <= start_data;
@@ -268,7 +272,7 @@ module nyk_dm_dematch_lane #(
       a_error_reg    <= 1'b0;
       a_wait_reg     <= start_wait;
     end else begin
-      {a_count_reg, a_weight_reg, a_range_reg, a_high_reg, a_low_reg, a_zero_reg, a_full_reg, a_received_reg,
+      {a_count_reg, a_weight_reg, a_range_reg, a_high_reg, a_mid_reg, a_low_reg, a_zero_reg, a_full_reg, a_received_reg,
        a_bottom_reg, a_upper_reg, a_carry_reg, a_drop_reg, a_size_reg, a_error_reg,
        a_wait_reg} <= ring_state[STATE_W-2:0];
     end
