@@ -157,7 +157,7 @@ def frame_schedule(count, block, first, frame_gap):
     return cycles
 
 
-CASES = ("exhaustive", "random", "errors", "burst", "crowd")
+CASES = ("exhaustive", "random", "errors", "burst", "crowd", "reset")
 
 
 def make_case(name, block, seed):
@@ -212,7 +212,25 @@ def make_case(name, block, seed):
                 bits = arith.match(x, arith.size(block, weight), weight, block)
                 dematch_blocks.append((first + 3 * position, weight, bits))
         match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 0, weights)]
+    elif name == "reset":
+        # Blocks in every lane when the reset comes; both units take new
+        # blocks from the first cycle after it.
+        inputs = random_inputs(rng, block, 1, weights)
+        start, stop = reset_window(block)
+        cycles = frame_schedule(6 * BLOCKS_PER_FRAME, block, 10, 200)
+        cycles = sorted({cycle for cycle in cycles if not start - 2 <= cycle < stop} | {stop, stop + 1})
+        for cycle in cycles:
+            weight, x = inputs[int(rng.integers(0, len(inputs)))]
+            dematch_blocks.append((cycle, weight, arith.match(x, arith.size(block, weight), weight, block)))
+        match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 2, weights)]
+        match_blocks += [(stop, weight, x) for weight, x in random_inputs(rng, block, 0, weights)]
     return match_blocks, dematch_blocks, loop
+
+
+def reset_window(block):
+    """Cycles of the reset in traffic: from the first, up to the second."""
+    start = 2 * block * SIZING["rx_interleave"] + 37
+    return start, start + 3
 
 
 def write_case(folder, block, match_blocks, dematch_blocks):
@@ -317,6 +335,37 @@ def check_dematch(checks, records, block, sizing, dematch_blocks, every_lane):
     return len(lanes), errors, waited
 
 
+def check_reset(checks, records, block, sizing, match_blocks, start, stop):
+    """Blocks taken before the reset may leave before it; after it only the blocks taken after it leave."""
+    handshakes = [int(fields[0]) for fields in records["H"]]
+    outputs = [(int(fields[0]), int(fields[1], 16)) for fields in records["M"]]
+    expected = [to_int(arith.match(x, arith.size(block, weight), weight, block)) for _, weight, x in match_blocks]
+    before = [value for cycle, value in outputs if cycle < start]
+    after = [value for cycle, value in outputs if cycle >= stop]
+    taken_after = [index for index, cycle in enumerate(handshakes) if cycle >= stop]
+    checks.expect(len(before) + len(after) == len(outputs), "matcher output during the reset")
+    checks.expect(before == expected[:len(before)], "matcher blocks before the reset differ from the model")
+    checks.expect(len(taken_after) > 0, "the matcher took no block after the reset")
+    checks.expect(after == [expected[index] for index in taken_after],
+                  f"after the reset the matcher gave {len(after)} blocks, expected the {len(taken_after)} "
+                  "taken after it, as the model gives them")
+
+    inputs = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["D"]]
+    results = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["R"]]
+    latency = dematch_latency(block, sizing["rx_interleave"])
+    late = [entry for entry in inputs if entry[0] >= stop]
+    early = [entry for entry in inputs if entry[0] < start]
+    checks.expect(len(late) + len(early) == len(inputs), "received block during the reset")
+    expected_results = [(cycle + latency, *arith.dematch(to_bits(value, block), weight, block))
+                        for cycle, weight, value in early if cycle + latency < start]
+    expected_results += [(cycle + latency, *arith.dematch(to_bits(value, block), weight, block))
+                         for cycle, weight, value in late]
+    seen = [(cycle, x, error) for cycle, error, x in results]
+    wanted = [(cycle, x, int(error)) for cycle, x, error in expected_results]
+    checks.expect(seen == wanted, f"dematcher gave {len(seen)} results, expected {len(wanted)}: the blocks "
+                  "that finish before the reset and every block after it, each at its fixed latency")
+
+
 def check_loop(checks, records, block, match_blocks):
     """In the loop every result is the matcher's input again, with no weight error."""
     results = [(int(f[1]), int(f[2], 16)) for f in records["R"]]
@@ -357,6 +406,9 @@ def main():
     match_blocks, dematch_blocks, loop = make_case(args.case, block, args.seed)
     write_case(folder, block, match_blocks, dematch_blocks)
     command = [binary, f"+data={folder}"] + (["+loop"] if loop else [])
+    if args.case == "reset":
+        start, stop = reset_window(block)
+        command += [f"+reset_at={start}", f"+reset_length={stop - start}"]
     if COVERAGE:
         os.makedirs(COVERAGE, exist_ok=True)
         data = f"dm_unit_{args.case}_z{args.lift}_s{args.seed}.dat"
@@ -375,9 +427,15 @@ def main():
 
     records = read_trace(os.path.join(folder, "trace.txt"))
     checks = Checks()
-    tx_lanes = check_match(checks, records, block, sizing, match_blocks)
-    rx_lanes, errors, waited = check_dematch(checks, records, block, sizing, None if loop else dematch_blocks,
-                                     args.case == "burst")
+    if args.case == "reset":
+        check_reset(checks, records, block, sizing, match_blocks, *reset_window(block))
+        tx_lanes = len({fields[1] for fields in records["S"]})
+        rx_lanes = len({fields[1] for fields in records["T"]})
+        errors = waited = 0
+    else:
+        tx_lanes = check_match(checks, records, block, sizing, match_blocks)
+        rx_lanes, errors, waited = check_dematch(checks, records, block, sizing,
+                                                 None if loop else dematch_blocks, args.case == "burst")
     if loop:
         check_loop(checks, records, block, match_blocks)
     received = len(records["D"])

@@ -78,6 +78,8 @@ module tb_nyk_dm_lanes;
   logic  [       N-1:0] dematch_bits  [0:MAX_BLOCKS-1];
   int                   dematch_total;
   int                   reset_cycles;
+  int                   reset_at;
+  int                   reset_length;
   bit                   loop;
   string                folder;
   int                   log;
@@ -117,10 +119,13 @@ module tb_nyk_dm_lanes;
   int result_seen = 0;
   int last_activity = 0;
   logic match_block_ready_seen = 1'b0;
+  logic in_reset = 1'b1;
 
   initial begin
     if (!$value$plusargs("data=%s", folder)) $fatal(1, "no +data= folder");
     if (!$value$plusargs("reset=%d", reset_cycles)) reset_cycles = 4;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("reset_length=%d", reset_length)) reset_length = 0;
     loop = $test$plusargs("loop");
     read_blocks({folder, "/match.txt"}, match_total, match_cycle, match_weight, match_bits);
     if (!loop)
@@ -137,10 +142,11 @@ module tb_nyk_dm_lanes;
   always @(posedge clk) begin
     #1;
     cycle++;
-    rst <= (cycle < reset_cycles);
+    in_reset = (cycle < reset_cycles) || (cycle >= reset_at && cycle < reset_at + reset_length);
+    rst <= in_reset;
 
     if (match_block_valid && match_block_ready_seen) match_next++;
-    if (match_next < match_total && cycle >= match_cycle[match_next] && cycle >= reset_cycles) begin
+    if (match_next < match_total && cycle >= match_cycle[match_next] && !in_reset) begin
       match_block_valid  <= 1'b1;
       match_block_data   <= match_bits[match_next];
       match_block_weight <= match_weight[match_next];
@@ -150,6 +156,8 @@ module tb_nyk_dm_lanes;
       match_block_weight <= '0;
     end
 
+    if (!loop && dematch_next < dematch_total && cycle > dematch_cycle[dematch_next])
+      $fatal(1, "dematch.txt is not in cycle order at block %0d", dematch_next);
     if (loop) begin
       dematch_block_valid  <= match_valid;
       dematch_block_data   <= match_data;
@@ -189,7 +197,8 @@ module tb_nyk_dm_lanes;
         last_activity = cycle;
       end
       for (int lane = 0; lane < RX_LANES; lane++) begin
-        if (u_dematch.start_valid[lane]) $fdisplay(log, "T %0d %0d %0d", cycle, lane, u_dematch.start_wait);
+        if (u_dematch.start_valid[lane])
+          $fdisplay(log, "T %0d %0d %0d", cycle, lane, u_dematch.start_wait);
       end
       if (!u_dematch.queue_ready && dematch_block_valid) $fdisplay(log, "X %0d refused", cycle);
       if (result_valid) begin
