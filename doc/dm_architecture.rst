@@ -106,7 +106,7 @@ order.
 the packet: a gearbox joins the results' k(W) bits and then the raw bits read
 back from the deframe buffer into 64-bit beats. A timer started at the frame's
 last beat on ``s_info`` fixes the packet's first beat at
-t + 448 - (ceil(D(W)/64) - 1). The frame's buffers are freed after its packet.
+t + 480 - (ceil(D(W)/64) - 1). The frame's buffers are freed after its packet.
 
 The gearbox works in two parts, so no wide shift depends on a running
 position within one cycle. The packer (``nyk_dm_out_pack``) places each result
@@ -187,8 +187,8 @@ queue is empty and a slot is free.
 The receive latency budget at Z = 256: block 27 of a frame is complete on
 ``s_info`` 40 cycles before the frame's last beat t, and with one cycle in the
 deframer its result is held from t + 351. The packet's first beat, which
-carries the weight-error flag of all 28 blocks, is at t + 355 for W >= 56, so
-the output unit has 4 cycles between the last result and the packet.
+carries the weight-error flag of all 28 blocks, is at t + 387 for W >= 56, so
+the output unit has 36 cycles between the last result and the packet.
 
 Unit interfaces
 ---------------

@@ -258,8 +258,9 @@ reset or after a beat with ``s_info_tlast`` begins one. The codec keeps the
 last beats of two frames at least 200 cycles apart, and the block relies on
 that spacing. The block samples CONTROL.RX_ENABLE, RX_COMPOSITION.W and
 RX_COMPOSITION.GUARD at a frame's first beat. A frame that begins while
-RX_ENABLE is 0 is ignored: it gives no packet, counts nothing, not even a
-framing error, and leaves STATUS and the guard as they were. A frame begun
+RX_ENABLE is 0 is ignored: it ends by the same rules as any other frame, but
+gives no packet, counts nothing, not even a framing error, and leaves STATUS
+and the guard as they were. A frame begun
 with RX_ENABLE set is received, and takes its place in the guard, even if it
 ends in a framing error.
 
@@ -287,7 +288,7 @@ stream order: the dematcher's output x of block 0 (k(W) bits, most
 significant first), of block 1 and so on to block 27, then information bits
 28N .. K-1. At W = 0 it is the K information bits. It takes ceil(D(W) / 64)
 beats in consecutive cycles, and its last beat, with ``m_data_tlast`` high, is
-on the port in cycle t + 448, where t is the cycle of the frame's last beat on
+on the port in cycle t + 480, where t is the cycle of the frame's last beat on
 ``s_info``. This latency holds for every composition, rate and spacing of
 frames. Packets leave in the order of their frames.
 

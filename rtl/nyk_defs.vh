@@ -247,7 +247,7 @@
 `define NYK_DM_WAIT_W 2          // cycles a received block may wait for a lane slot, up to 3
 
 // DISTRIBUTION MATCHER: RECEIVE TIMING AND SIDEBAND
-`define NYK_DM_RX_LATENCY 448    // codec's last beat to the packet's last beat
+`define NYK_DM_RX_LATENCY 480    // codec's last beat to the packet's last beat
 `define NYK_DM_VALID_W 7         // valid bits of a client beat, 1..64
 `define NYK_DM_USER_W 15
 `define NYK_DM_USER_UNCORRECTABLE 0
