@@ -172,6 +172,11 @@ def make_case(name, block, seed):
         loop = True
     elif name == "random":
         match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 20, weights)]
+        # Inputs of the fewest and the most doublings, where the shift count
+        # reaches k - 1 and k + 2 at N = 128
+        extremes = weights if block <= 16 else [1, 2, 3, 5, 8, 11, 16, 17, 20, 28, 31, 35, 38, 47, block // 2]
+        for weight in extremes:
+            match_blocks += [(0, weight, x) for x in arith.extreme_inputs(block, weight)]
         loop = True
     elif name == "errors":
         received = received_variants(rng, block, weights, 6)
