@@ -287,3 +287,46 @@ The checkers bound to the top (``dv/checkers/nyk_dm_checker.sv``) hold the
 concurrent assertions on every handshake, the weight of every matcher block,
 frame order, the fixed receive latency and the composition taking effect at a
 frame boundary.
+
+Lane testbench
+--------------
+
+The lanes have their own testbench (``dv/dm/unit``), which holds
+``nyk_dm_match`` and ``nyk_dm_dematch`` side by side at the sizing above. The
+runner writes the blocks and the cycles at which they are offered, and checks
+the trace against the model (``model/dm/arith.py``): every matcher block
+against ``match``, every result and weight-error flag against ``dematch``,
+the order of both, the fixed latencies of the table above, and, where a case
+says so, that every lane took a block. In the loop cases the dematcher takes
+the matcher's blocks as they leave and must return the matcher's input. The
+cases are registered in ``dv/tests/suite.d/dm_unit.txt`` at LIFT 32 and 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Blocks
+   * - exhaustive (LIFT 32)
+     - every input of every W in the loop
+   * - random
+     - 20 random inputs of every W, with 0, all ones, powers of two and the
+       inputs of the fewest and the most doublings, in the loop
+   * - errors
+     - received blocks as sent, with one 1 too many, one too few, all zeros,
+       all ones, random bits and the outputs of the fewest and the most
+       doublings, in frames at the deframer's pace
+   * - burst
+     - frames of 28 blocks with last beats 200 cycles apart, then 456 apart,
+       every lane of both units used
+   * - crowd (LIFT 256)
+     - runs of 45 blocks three cycles apart, which make blocks wait up to two
+       cycles for a slot
+   * - reset
+     - a reset of three cycles with blocks in every lane, then new blocks
+       from the first cycle after it
+
+Planted faults, each in a copy of the sources, were all found by at least one
+case: a carry out of the bottom register dropped, the round-up term left out,
+the carry select between chunks left out, the forced-bit weight error never
+set, the matcher's compare made strict, the fixed-latency hold ignored, and
+the lanes' valid bits left out of reset.
