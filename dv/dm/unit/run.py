@@ -20,12 +20,11 @@ UNITS = ("nyk_dm_inverse_table", "nyk_dm_size_table", "nyk_dm_normalize", "nyk_d
          "nyk_dm_match_lane", "nyk_dm_dematch_lane", "nyk_dm_dematch_index", "nyk_dm_match",
          "nyk_dm_dematch")
 SIZING = {"tx_lanes": 10, "tx_interleave": 4, "rx_lanes": 20, "rx_interleave": 3}
-RANGE_BITS = 12
 WAIT_MAX = 3
 BLOCKS_PER_FRAME = 28
 
 
-# LATENCIES OF THE DESIGN, AS doc/dm_architecture.rst STATES THEM
+# LATENCIES OF THE DESIGN, AS THE ARCHITECTURE NOTE GIVES THEM (LANE TIMING)
 
 def match_latency(block, interleave):
     """Cycles from a block's start in a lane to match_valid."""
