@@ -48,7 +48,10 @@ def sources(rtl):
         raise SystemExit(f"FAIL: lane sources missing from {rtl}")
     if len(files) != len(UNITS):
         raise SystemExit("FAIL: rtl/nyk_dm_units.f does not list every lane source")
-    return files + [BENCH]
+    with open(os.path.join(ROOT, "dv", "checkers", "nyk_dm_lanes_checkers.f")) as handle:
+        checkers = [os.path.join(ROOT, line.split()[0]) for line in handle
+                    if line.strip() and not line.startswith(("//", "+"))]
+    return files + checkers + [BENCH]
 
 
 def build(lift, sizing, folder, rtl):
