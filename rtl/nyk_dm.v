@@ -5,8 +5,8 @@ module nyk_dm #(
     parameter LIFT = `NYK_LIFT,
     parameter TX_LANES = 10,
     parameter TX_INTERLEAVE = 4,
-    parameter RX_LANES = 14,
-    parameter RX_INTERLEAVE = 2
+    parameter RX_LANES = 20,
+    parameter RX_INTERLEAVE = 3
 ) (
     input wire clk,
     input wire rst,
@@ -149,6 +149,12 @@ module nyk_dm #(
   wire                        rx_block_valid;
   wire [               N-1:0] rx_block_data;
   wire [`NYK_DM_WEIGHT_W-1:0] rx_block_weight;
+  wire                        store_valid;
+  wire                        store_buffer;
+  wire [`NYK_DM_WEIGHT_W-1:0] store_weight;
+  wire                        abort_valid;
+  wire                        abort_buffer;
+  wire [ `NYK_DM_BLOCK_W-1:0] abort_blocks;
   wire                        frame_valid;
   wire [`NYK_DM_WEIGHT_W-1:0] frame_weight;
   wire                        frame_change;
@@ -181,6 +187,12 @@ module nyk_dm #(
       .block_valid        (rx_block_valid),
       .block_data         (rx_block_data),
       .block_weight       (rx_block_weight),
+      .store_valid        (store_valid),
+      .store_buffer       (store_buffer),
+      .store_weight       (store_weight),
+      .abort_valid        (abort_valid),
+      .abort_buffer       (abort_buffer),
+      .abort_blocks       (abort_blocks),
       .frame_valid        (frame_valid),
       .frame_weight       (frame_weight),
       .frame_change       (frame_change),
@@ -230,6 +242,12 @@ module nyk_dm #(
   ) u_nyk_dm_out (
       .clk                    (clk),
       .rst                    (rst),
+      .store_valid            (store_valid),
+      .store_buffer           (store_buffer),
+      .store_weight           (store_weight),
+      .abort_valid            (abort_valid),
+      .abort_buffer           (abort_buffer),
+      .abort_blocks           (abort_blocks),
       .frame_valid            (frame_valid),
       .frame_weight           (frame_weight),
       .frame_change           (frame_change),
