@@ -362,9 +362,13 @@ module nyk_dm_checker #(
 
   // RECEIVE FRAMES
   // The checker follows the framing rules on s_info: a frame of exactly
-  // FRAME_BEATS beats with tlast on the last, begun with RX_ENABLE, gives a
-  // packet whose last beat comes LATENCY cycles after the frame's last beat.
+  // FRAME_BEATS beats with tlast on the last, begun with RX_ENABLE while
+  // fewer than two frames are held, gives a packet whose last beat comes
+  // LATENCY cycles after the frame's last beat. A frame is held from its
+  // first beat to its packet's last beat or its framing error, inclusive.
   int rx_beat;
+  int rx_held;
+  logic rx_error_end;
   logic rx_discard;
   logic rx_taken;
   logic [WEIGHT_W-1:0] rx_frame_weight;
@@ -373,24 +377,34 @@ module nyk_dm_checker #(
   logic [LATENCY-1:0] end_line;
 
   assign rx_first = s_info_tvalid && !rx_discard && (rx_beat == 0);
-  assign rx_good_end = s_info_tvalid && !rx_discard && s_info_tlast &&
-      (rx_beat == FRAME_BEATS - 1) && (rx_first ? rx_enable : rx_taken);
+  logic rx_take;
+  logic rx_frame_taken;
+  logic rx_frame_end;
+  assign rx_take = rx_first && rx_enable && (rx_held < 2);
+  assign rx_frame_taken = rx_first ? rx_take : rx_taken;
+  assign rx_frame_end = s_info_tvalid && !rx_discard &&
+      (s_info_tlast || (rx_beat == FRAME_BEATS - 1));
+  assign rx_good_end = rx_frame_end && s_info_tlast && (rx_beat == FRAME_BEATS - 1) &&
+      rx_frame_taken;
+  assign rx_error_end = rx_frame_end && rx_frame_taken && !rx_good_end;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       rx_beat         <= 0;
+      rx_held         <= 0;
       rx_discard      <= 1'b0;
       rx_taken        <= 1'b0;
       rx_frame_weight <= '0;
       end_line        <= '0;
     end else begin
       end_line <= {end_line[LATENCY-2:0], rx_good_end};
+      rx_held  <= rx_held + int'(rx_take) - int'(rx_error_end) - int'(end_line[LATENCY-1]);
       if (s_info_tvalid) begin
         if (rx_discard) begin
           if (s_info_tlast) rx_discard <= 1'b0;
         end else begin
           if (rx_first) begin
-            rx_taken        <= rx_enable;
+            rx_taken        <= rx_take;
             rx_frame_weight <= rx_weight;
           end
           if (s_info_tlast) begin
@@ -420,10 +434,14 @@ module nyk_dm_checker #(
   else $error("m_data carries data, tlast or tuser while tvalid is low");
 
   // COMPOSITION AT A RECEIVE FRAME BOUNDARY
+  a_rx_held :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) rx_held >= 0 && rx_held <= 2)
+  else $error("the checker's count of held frames left 0..2");
+
   a_rx_begin :
   assert property (@(posedge clk) disable iff ($sampled(
       rst
-  )) rx_frame_begin |-> rx_first && rx_begin_weight == rx_weight)
+  )) rx_frame_begin |-> rx_first && rx_enable && rx_begin_weight == rx_weight)
   else $error("a received frame began with another W than RX_COMPOSITION, or off its first beat");
 
   // Descriptors of good frames leave in order, each with the W of its first beat.
