@@ -38,3 +38,7 @@ EQUIV_CMD = bash tools/eqcheck.sh $(1) $(2) $(3) $(4)
 # synthesis, then each case on the netlist in Verilator and, from unknown
 # values, in the second simulator
 GATELEVEL_CMD = GATESYN=$(GATESYN) POPPY=$(POPPY) PYTHON=$(PYTHON) bash tools/gatelevel.sh $(1) $(2) $(3) "$(4)" $(PNR_KEEP)
+
+# The distribution matcher's units, kept as modules of their own
+DM_SYNTH_UNITS = nyk_dm_in nyk_dm_match nyk_dm_frame nyk_dm_deframe nyk_dm_dematch nyk_dm_out nyk_dm_csr
+SYNTH_DM_CMD = bash tools/synth.sh $(1) $(2) $(3) $(DM_SYNTH_UNITS)
