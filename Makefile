@@ -19,7 +19,7 @@ DM_BUILDS  := $(DM_LIST) $(DM_LIST_Z32)
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr synth-dm pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
 
 all: lint elab test
 
@@ -127,6 +127,9 @@ synth:
 
 synth-cpr:
 	$(call SYNTH_CPR_CMD,nyk_cpr,rtl/nyk_cpr.f,$(BUILD_DIR)/synth_cpr)
+
+synth-dm:
+	$(call SYNTH_DM_CMD,$(DM_TOP),$(DM_LIST),$(BUILD_DIR)/synth_dm)
 
 # PLACE AND ROUTE AT LIFT = 32, UNIT BY UNIT
 PNR_UNITS ?= nyk_enc nyk_sync nyk_buf nyk_dec nyk_est nyk_out nyk_csr
