@@ -113,9 +113,12 @@ Sizing
      - Value
      - Reason
    * - TX_LANES x TX_INTERLEAVE
-     - 10 x 4
-     - 28 blocks of N + 2 cycles per lane turn take about 364 cycles, 25%
-       inside the shortest frame (456 cycles)
+     - 12 x 4
+     - 28 blocks of N + 2 cycles per lane turn take about 303 cycles, 33%
+       inside the shortest frame (456 cycles). The second frame after an
+       idle matcher also finds slots for most of its blocks while the first
+       frame's are in the lanes, so a codec already at 6/7 gets it in time.
+       With 10 lanes it came about 60 cycles too late for that frame.
    * - RX_LANES x RX_INTERLEAVE
      - 14 x 2
      - every block of a frame starts as it arrives; with bursts 200 cycles

@@ -3,7 +3,7 @@
 
 module nyk_dm #(
     parameter LIFT = `NYK_LIFT,
-    parameter TX_LANES = 10,
+    parameter TX_LANES = 12,
     parameter TX_INTERLEAVE = 4,
     parameter RX_LANES = 20,
     parameter RX_INTERLEAVE = 3
