@@ -118,7 +118,9 @@ Sizing
        inside the shortest frame (456 cycles). The second frame after an
        idle matcher also finds slots for most of its blocks while the first
        frame's are in the lanes, so a codec already at 6/7 gets it in time.
-       With 10 lanes it came about 60 cycles too late for that frame.
+       With 10 lanes the loopback tests (``dm_loop_w1_z256`` and the other
+       tests at Z = 256 and W >= 1) saw a fill frame after the first data
+       frame.
    * - RX_LANES x RX_INTERLEAVE
      - 14 x 2
      - every block of a frame starts as it arrives; with bursts 200 cycles
