@@ -19,14 +19,14 @@ module nyk_dm_dematch_lane #(
     output wire                        slot_open,
 
     // INDEX OUT (every field zero while done_valid is low)
-    output reg                       done_valid,
-    output reg [         LIFT/2-1:0] done_upper,   // index bits above the bottom 12
-    output reg [         LIFT/2-1:0] done_carry,   // carries still to add to done_upper
-    output reg [`NYK_DM_RANGE_W-1:0] done_bottom,
-    output reg [`NYK_DM_COUNT_W-1:0] done_shifts,  // s
-    output reg [ `NYK_DM_SIZE_W-1:0] done_size,
-    output reg                       done_error,
-    output reg [         WAIT_W-1:0] done_wait
+    output wire                       done_valid,
+    output wire [         LIFT/2-1:0] done_upper,   // index bits above the bottom 12
+    output wire [         LIFT/2-1:0] done_carry,   // carries still to add to done_upper
+    output wire [`NYK_DM_RANGE_W-1:0] done_bottom,
+    output wire [`NYK_DM_COUNT_W-1:0] done_drop,    // m = 12 + s - k
+    output wire [ `NYK_DM_SIZE_W-1:0] done_size,
+    output wire                       done_error,
+    output wire [         WAIT_W-1:0] done_wait
 );
 
   localparam N = LIFT / 2;
@@ -36,11 +36,18 @@ module nyk_dm_dematch_lane #(
   localparam RATIO_W = `NYK_DM_RATIO_W;
   localparam SIZE_W = `NYK_DM_SIZE_W;
   localparam WORK_STAGES = 3;
+  localparam LOW_W = 4;  // ratio bits of each partial product
+  localparam MID_W = 5;
+  localparam HIGH_W = RATIO_W - LOW_W - MID_W;
+  localparam LOW_PART_W = RANGE_W + 1 + LOW_W;
+  localparam MID_PART_W = RANGE_W + 1 + MID_W;
+  localparam HIGH_PART_W = RANGE_W + 1 + HIGH_W;
   localparam DELAY_STAGES = INTERLEAVE - WORK_STAGES;
   localparam PRODUCT_W = RANGE_W + 1 + RATIO_W;
   localparam CANDIDATE_W = COUNT_W + RATIO_W;
   localparam [COUNT_W:0] BLOCK_N_WIDE = N;
   localparam [COUNT_W-1:0] BLOCK_N = BLOCK_N_WIDE[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] RANGE_BITS = RANGE_W;
 
   generate
     if (INTERLEAVE < WORK_STAGES) begin : g_interleave_check
@@ -49,29 +56,32 @@ module nyk_dm_dematch_lane #(
   endgenerate
 
   // STEP START
-  reg                  a_valid_reg;
-  reg  [  COUNT_W-1:0] a_count_reg;  // n
-  reg  [ WEIGHT_W-1:0] a_weight_reg;  // w
-  reg  [    RANGE_W:0] a_range_reg;  // R, 4096 before the first step
-  reg  [  RATIO_W-1:0] a_ratio_reg;  // (n - w) inv(n)
-  reg                  a_zero_reg;  // w = 0
-  reg                  a_full_reg;  // w = n
-  reg  [        N-1:0] a_received_reg;  // bits still to step, next at bit 0
-  reg  [  RANGE_W-1:0] a_bottom_reg;
-  reg  [        N-1:0] a_upper_reg;
-  reg  [        N-1:0] a_carry_reg;
-  reg  [  COUNT_W-1:0] a_shifts_reg;
-  reg  [   SIZE_W-1:0] a_size_reg;
-  reg                  a_error_reg;
-  reg  [   WAIT_W-1:0] a_wait_reg;
+  reg a_valid_reg;
+  reg [COUNT_W-1:0] a_count_reg;  // n
+  reg [WEIGHT_W-1:0] a_weight_reg;  // w
+  reg [RANGE_W:0] a_range_reg;  // R, 4096 before the first step
+  reg [HIGH_PART_W-1:0] a_high_reg;  // R times the ratio's top 5 bits
+  reg [MID_PART_W-1:0] a_mid_reg;  // R times its middle 5 bits
+  reg [LOW_PART_W-1:0] a_low_reg;  // R times its bottom 4 bits
+  reg a_zero_reg;  // w = 0
+  reg a_full_reg;  // w = n
+  reg [N-1:0] a_received_reg;  // bits still to step, next at bit 0
+  reg [RANGE_W-1:0] a_bottom_reg;
+  reg [N-1:0] a_upper_reg;
+  reg [N-1:0] a_carry_reg;
+  reg [COUNT_W-1:0] a_drop_reg;  // shifts so far plus 12 - k, so m after the last step
+  reg [SIZE_W-1:0] a_size_reg;
+  reg a_error_reg;
+  reg [WAIT_W-1:0] a_wait_reg;
 
   // SPLIT PRODUCT AND FORCED BITS
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-1:0] product = a_range_reg * a_ratio_reg;
+  wire [PRODUCT_W-1:0] product = {a_high_reg, {(LOW_W + MID_W) {1'b0}}} + {{HIGH_W{1'b0}}, a_mid_reg, {LOW_W{1'b0}}}
+      + {{(HIGH_W + MID_W) {1'b0}}, a_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  RATIO_W-1:0] next_inverse;
-  wire                 forced = a_zero_reg || a_full_reg;
-  wire                 bit_value = a_zero_reg ? 1'b0 : (a_full_reg ? 1'b1 : a_received_reg[0]);
+  wire [RATIO_W-1:0] next_inverse;
+  wire forced = a_zero_reg || a_full_reg;
+  wire bit_value = a_zero_reg ? 1'b0 : (a_full_reg ? 1'b1 : a_received_reg[0]);
 
   nyk_dm_inverse_table u_inverse (
       .count  (a_count_reg - 1'b1),
@@ -82,47 +92,43 @@ module nyk_dm_dematch_lane #(
   reg [ COUNT_W-1:0] b_count_reg;  // n - 1
   reg [WEIGHT_W-1:0] b_weight_reg;  // w after the bit
   reg [   RANGE_W:0] b_range_reg;
-  reg [   RANGE_W:0] b_product_reg;
+  reg [   RANGE_W:0] b_split_reg;  // T0
   reg [ RATIO_W-1:0] b_inverse_reg;  // inv(n - 1)
-  reg                b_zero_reg;
-  reg                b_full_reg;
+  reg [ COUNT_W-1:0] b_gap_reg;  // n - 1 - w after the bit
   reg                b_bit_reg;
   reg [       N-1:0] b_received_reg;
   reg [ RANGE_W-1:0] b_bottom_reg;
   reg [       N-1:0] b_upper_reg;
   reg [       N-1:0] b_carry_reg;
-  reg [ COUNT_W-1:0] b_shifts_reg;
+  reg [ COUNT_W-1:0] b_drop_reg;
   reg [  SIZE_W-1:0] b_size_reg;
   reg                b_error_reg;
   reg [  WAIT_W-1:0] b_wait_reg;
 
   always @(posedge clk) begin
-    b_count_reg    <= a_count_reg - 1'b1;
-    b_weight_reg   <= a_weight_reg - {{(WEIGHT_W - 1) {1'b0}}, bit_value};
-    b_range_reg    <= a_range_reg;
-    b_product_reg  <= product[PRODUCT_W-1:RATIO_W];
-    b_inverse_reg  <= next_inverse;
-    b_zero_reg     <= a_zero_reg;
-    b_full_reg     <= a_full_reg;
-    b_bit_reg      <= bit_value;
+    b_count_reg <= a_count_reg - 1'b1;
+    b_weight_reg <= a_weight_reg - {{(WEIGHT_W - 1) {1'b0}}, bit_value};
+    b_range_reg <= a_range_reg;
+    b_split_reg    <= a_zero_reg ? a_range_reg : (a_full_reg ? {(RANGE_W + 1) {1'b0}} : product[PRODUCT_W-1:RATIO_W]);
+    b_inverse_reg <= next_inverse;
+    b_gap_reg <= a_count_reg - {1'b0, a_weight_reg} - {{(COUNT_W - 1) {1'b0}}, !bit_value};
+    b_bit_reg <= bit_value;
     b_received_reg <= a_received_reg >> 1;
-    b_bottom_reg   <= a_bottom_reg;
-    b_upper_reg    <= a_upper_reg;
-    b_carry_reg    <= a_carry_reg;
-    b_shifts_reg   <= a_shifts_reg;
-    b_size_reg     <= a_size_reg;
-    b_error_reg    <= a_error_reg || (forced && bit_value != a_received_reg[0]);
-    b_wait_reg     <= a_wait_reg;
+    b_bottom_reg <= a_bottom_reg;
+    b_upper_reg <= a_upper_reg;
+    b_carry_reg <= a_carry_reg;
+    b_drop_reg <= a_drop_reg;
+    b_size_reg <= a_size_reg;
+    b_error_reg <= a_error_reg || (forced && bit_value != a_received_reg[0]);
+    b_wait_reg <= a_wait_reg;
   end
 
   // RANGE UPDATE AND NEXT RATIO
-  wire [  RANGE_W:0] split = b_zero_reg ? b_range_reg : (b_full_reg ? {(RANGE_W + 1) {1'b0}} : b_product_reg);
-  wire [RANGE_W:0] range_left = b_bit_reg ? b_range_reg - split : split;
+  wire [RANGE_W:0] range_left = b_bit_reg ? b_range_reg - b_split_reg : b_split_reg;
   wire [3:0] shift;
   wire [RANGE_W:0] range_shifted;
-  wire [COUNT_W-1:0] next_gap = b_count_reg - {1'b0, b_weight_reg};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CANDIDATE_W-1:0] next_ratio = next_gap * b_inverse_reg;
+  wire [CANDIDATE_W-1:0] next_ratio = b_gap_reg * b_inverse_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nyk_dm_normalize u_normalize (
@@ -142,7 +148,7 @@ module nyk_dm_dematch_lane #(
   reg [ RANGE_W-1:0] c_bottom_reg;
   reg [       N-1:0] c_upper_reg;
   reg [       N-1:0] c_carry_reg;
-  reg [ COUNT_W-1:0] c_shifts_reg;
+  reg [ COUNT_W-1:0] c_drop_reg;
   reg [  SIZE_W-1:0] c_size_reg;
   reg                c_error_reg;
   reg [  WAIT_W-1:0] c_wait_reg;
@@ -154,13 +160,13 @@ module nyk_dm_dematch_lane #(
     c_weight_reg   <= b_weight_reg;
     c_range_reg    <= range_shifted;
     c_ratio_reg    <= next_ratio[RATIO_W-1:0];
-    c_added_reg    <= b_bit_reg ? split[RANGE_W-1:0] : {RANGE_W{1'b0}};
+    c_added_reg    <= b_bit_reg ? b_split_reg[RANGE_W-1:0] : {RANGE_W{1'b0}};
     c_shift_reg    <= shift;
     c_received_reg <= b_received_reg;
     c_bottom_reg   <= b_bottom_reg;
     c_upper_reg    <= b_upper_reg;
     c_carry_reg    <= b_carry_reg;
-    c_shifts_reg   <= b_shifts_reg;
+    c_drop_reg     <= b_drop_reg;
     c_size_reg     <= b_size_reg;
     c_error_reg    <= b_error_reg;
     c_wait_reg     <= b_wait_reg;
@@ -173,12 +179,19 @@ module nyk_dm_dematch_lane #(
   wire [RANGE_W:0] bottom_sum = {1'b0, c_bottom_reg} + {1'b0, c_added_reg};
   wire [N+RANGE_W-1:0] index_shifted = {c_upper_reg, bottom_sum[RANGE_W-1:0]} << c_shift_reg;
   wire [      N-1:0] carry_shifted = (c_carry_reg | {{(N - 1) {1'b0}}, bottom_sum[RANGE_W]}) << c_shift_reg;
-  wire [COUNT_W-1:0] shifts_next = c_shifts_reg + {{(COUNT_W - 4) {1'b0}}, c_shift_reg};
+  wire [COUNT_W-1:0] drop_next = c_drop_reg + {{(COUNT_W - 4) {1'b0}}, c_shift_reg};
   wire last_step = (c_count_reg == {COUNT_W{1'b0}});
 
-  // Loop state after the step: valid, n, w, R, ratio, w = 0, w = n,
-  // received bits, bottom, upper, carry, s, k, weight error, wait
-  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + RATIO_W + 2 + N + RANGE_W + 2 * N + COUNT_W +
+  // PARTIAL PRODUCTS
+  // The next step's R times ratio is split in three parts beside the index
+  // update, so that the first stage only adds them.
+  wire [HIGH_PART_W-1:0] high_part = c_range_reg * c_ratio_reg[RATIO_W-1:LOW_W+MID_W];
+  wire [MID_PART_W-1:0] mid_part = c_range_reg * c_ratio_reg[LOW_W+MID_W-1:LOW_W];
+  wire [LOW_PART_W-1:0] low_part = c_range_reg * c_ratio_reg[LOW_W-1:0];
+
+  // Loop state after the step: valid, n, w, R, the partial products, w = 0, w = n,
+  // received bits, bottom, upper, carry, m so far, k, weight error, wait
+  localparam STATE_W = 1 + COUNT_W + WEIGHT_W + RANGE_W + 1 + HIGH_PART_W + MID_PART_W + LOW_PART_W + 2 + N + RANGE_W + 2 * N + COUNT_W +
       SIZE_W + 1 + WAIT_W;
 
   wire [STATE_W-1:0] step_state = {
@@ -186,40 +199,31 @@ module nyk_dm_dematch_lane #(
     c_count_reg,
     c_weight_reg,
     c_range_reg,
-    c_ratio_reg,
+    high_part,
+    mid_part,
+    low_part,
     c_weight_reg == {WEIGHT_W{1'b0}},
     {1'b0, c_weight_reg} == c_count_reg,
     c_received_reg,
     index_shifted[RANGE_W-1:0],
     index_shifted[N+RANGE_W-1:RANGE_W],
     carry_shifted,
-    shifts_next,
+    drop_next,
     c_size_reg,
     c_error_reg,
     c_wait_reg
   };
 
-  always @(posedge clk) begin
-    if (rst || !(c_valid_reg && last_step)) begin
-      done_valid  <= 1'b0;
-      done_upper  <= {N{1'b0}};
-      done_carry  <= {N{1'b0}};
-      done_bottom <= {RANGE_W{1'b0}};
-      done_shifts <= {COUNT_W{1'b0}};
-      done_size   <= {SIZE_W{1'b0}};
-      done_error  <= 1'b0;
-      done_wait   <= {WAIT_W{1'b0}};
-    end else begin
-      done_valid  <= 1'b1;
-      done_upper  <= index_shifted[N+RANGE_W-1:RANGE_W];
-      done_carry  <= carry_shifted;
-      done_bottom <= index_shifted[RANGE_W-1:0];
-      done_shifts <= shifts_next;
-      done_size   <= c_size_reg;
-      done_error  <= c_error_reg;
-      done_wait   <= c_wait_reg;
-    end
-  end
+  // The last step goes straight to the index unit, whose input register
+  // takes the lanes merged by OR.
+  assign done_valid  = c_valid_reg && last_step;
+  assign done_upper  = done_valid ? index_shifted[N+RANGE_W-1:RANGE_W] : {N{1'b0}};
+  assign done_carry  = done_valid ? carry_shifted : {N{1'b0}};
+  assign done_bottom = done_valid ? index_shifted[RANGE_W-1:0] : {RANGE_W{1'b0}};
+  assign done_drop   = done_valid ? drop_next : {COUNT_W{1'b0}};
+  assign done_size   = done_valid ? c_size_reg : {SIZE_W{1'b0}};
+  assign done_error  = done_valid && c_error_reg;
+  assign done_wait   = done_valid ? c_wait_reg : {WAIT_W{1'b0}};
 
   // SPARE STAGES
   wire [STATE_W-1:0] ring_state;
@@ -254,20 +258,22 @@ module nyk_dm_dematch_lane #(
       a_count_reg    <= BLOCK_N;
       a_weight_reg   <= start_weight;
       a_range_reg    <= {1'b1, {RANGE_W{1'b0}}};
-      a_ratio_reg    <= start_ratio;
+      a_high_reg     <= {1'b0, start_ratio[RATIO_W-1:LOW_W+MID_W], {RANGE_W{1'b0}}};
+      a_mid_reg      <= {1'b0, start_ratio[LOW_W+MID_W-1:LOW_W], {RANGE_W{1'b0}}};
+      a_low_reg      <= {1'b0, start_ratio[LOW_W-1:0], {RANGE_W{1'b0}}};
       a_zero_reg     <= (start_weight == {WEIGHT_W{1'b0}});
       a_full_reg     <= ({1'b0, start_weight} == BLOCK_N);
       a_received_reg <= start_data;
       a_bottom_reg   <= {RANGE_W{1'b0}};
       a_upper_reg    <= {N{1'b0}};
       a_carry_reg    <= {N{1'b0}};
-      a_shifts_reg   <= {COUNT_W{1'b0}};
+      a_drop_reg     <= RANGE_BITS - {1'b0, start_size};
       a_size_reg     <= start_size;
       a_error_reg    <= 1'b0;
       a_wait_reg     <= start_wait;
     end else begin
-      {a_count_reg, a_weight_reg, a_range_reg, a_ratio_reg, a_zero_reg, a_full_reg, a_received_reg,
-       a_bottom_reg, a_upper_reg, a_carry_reg, a_shifts_reg, a_size_reg, a_error_reg,
+      {a_count_reg, a_weight_reg, a_range_reg, a_high_reg, a_mid_reg, a_low_reg, a_zero_reg, a_full_reg, a_received_reg,
+       a_bottom_reg, a_upper_reg, a_carry_reg, a_drop_reg, a_size_reg, a_error_reg,
        a_wait_reg} <= ring_state[STATE_W-2:0];
     end
   end

@@ -15,13 +15,13 @@ sys.path.insert(0, os.path.join(ROOT, "model"))
 from dm import arith  # noqa: E402
 
 BENCH = os.path.join(HERE, "tb_nyk_dm_lanes.sv")
+COVERAGE = os.environ.get("NYK_COVERAGE")
 UNITS = ("nyk_dm_inverse_table", "nyk_dm_size_table", "nyk_dm_normalize", "nyk_dm_issue",
          "nyk_dm_match_lane", "nyk_dm_dematch_lane", "nyk_dm_dematch_index", "nyk_dm_match",
          "nyk_dm_dematch")
 SIZING = {"tx_lanes": 10, "tx_interleave": 4, "rx_lanes": 20, "rx_interleave": 3}
 RANGE_BITS = 12
-WAIT_MAX = 7
-CHUNK_BITS = 32
+WAIT_MAX = 3
 BLOCKS_PER_FRAME = 28
 
 
@@ -34,26 +34,28 @@ def match_latency(block, interleave):
 
 def dematch_latency(block, interleave):
     """Cycles from block_valid to result_valid."""
-    chunks = -(-(block + RANGE_BITS + 1) // CHUNK_BITS)
-    return (block - 1) * interleave + 8 + chunks + WAIT_MAX
+    return (block - 1) * interleave + 6 + WAIT_MAX
 
 
 # BUILD
 
-def sources():
+def sources(rtl):
+    """The lane sources in the order of rtl/nyk_dm_units.f, taken from rtl."""
     with open(os.path.join(ROOT, "rtl", "nyk_dm_units.f")) as handle:
         listed = [line.split()[0] for line in handle if line.strip() and not line.startswith("//")]
-    files = [os.path.join(ROOT, name) for name in listed
+    files = [os.path.join(rtl, os.path.basename(name)) for name in listed
              if os.path.splitext(os.path.basename(name))[0] in UNITS]
+    if not all(os.path.exists(path) for path in files):
+        raise SystemExit(f"FAIL: lane sources missing from {rtl}")
     if len(files) != len(UNITS):
         raise SystemExit("FAIL: rtl/nyk_dm_units.f does not list every lane source")
     return files + [BENCH]
 
 
-def build(lift, sizing, folder):
+def build(lift, sizing, folder, rtl):
     os.makedirs(folder, exist_ok=True)
     binary = os.path.join(folder, "obj", "Vtb_nyk_dm_lanes")
-    files = sources()
+    files = sources(rtl)
     inputs = files + [os.path.join(ROOT, "rtl", "nyk_defs.vh"), os.path.abspath(__file__)]
     with open(os.path.join(folder, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -67,6 +69,8 @@ def build(lift, sizing, folder):
                    "-Wno-lint", "-Wno-style", "--top-module", "tb_nyk_dm_lanes",
                    "-I" + os.path.join(ROOT, "rtl"), "--Mdir", os.path.join(folder, "obj"),
                    "-o", "Vtb_nyk_dm_lanes"] + defines + files
+        if COVERAGE:
+            command += ["--coverage-line", "--coverage-user"]
         log_path = os.path.join(folder, "build.log")
         try:
             with open(log_path, "w") as log:
@@ -106,7 +110,9 @@ def random_inputs(rng, block, per_weight, weights):
     blocks = []
     for weight in weights:
         k = arith.size(block, weight)
-        values = [0, (1 << k) - 1] + [random_value(rng, k) for _ in range(per_weight)]
+        # Powers of two carry the round-up across many bits of the index
+        values = [0, (1 << k) - 1, 1 << (k - 1), 1 << (k // 2), 1]
+        values += [random_value(rng, k) for _ in range(per_weight)]
         blocks += [(weight, x) for x in values]
     return blocks
 
@@ -151,7 +157,7 @@ def frame_schedule(count, block, first, frame_gap):
     return cycles
 
 
-CASES = ("exhaustive", "random", "errors", "burst")
+CASES = ("exhaustive", "random", "errors", "burst", "crowd", "reset")
 
 
 def make_case(name, block, seed):
@@ -166,6 +172,11 @@ def make_case(name, block, seed):
         loop = True
     elif name == "random":
         match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 20, weights)]
+        # Inputs of the fewest and the most doublings, where the shift count
+        # reaches k - 1 and k + 2 at N = 128
+        extremes = weights if block <= 16 else [1, 2, 3, 5, 8, 11, 16, 17, 20, 28, 31, 35, 38, 47, block // 2]
+        for weight in extremes:
+            match_blocks += [(0, weight, x) for x in arith.extreme_inputs(block, weight)]
         loop = True
     elif name == "errors":
         received = received_variants(rng, block, weights, 6)
@@ -193,7 +204,38 @@ def make_case(name, block, seed):
             dematch_blocks.append((cycle, weight, bits))
         # The matcher is offered blocks in every cycle, so its queue stays full
         match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 4, weights)]
+    elif name == "crowd":
+        # Runs of 45 blocks three cycles apart meet one phase of the loop, so
+        # after 20 blocks the rest wait one or two cycles for a slot.
+        if block < 64:
+            raise SystemExit("FAIL: blocks at LIFT 32 are too short to fill a phase")
+        inputs = random_inputs(rng, block, 1, weights)
+        for run in range(3):
+            first = 10 + run * (4 * block * 3) + run
+            for position in range(45):
+                weight, x = inputs[int(rng.integers(0, len(inputs)))]
+                bits = arith.match(x, arith.size(block, weight), weight, block)
+                dematch_blocks.append((first + 3 * position, weight, bits))
+        match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 0, weights)]
+    elif name == "reset":
+        # Blocks in every lane when the reset comes; both units take new
+        # blocks from the first cycle after it.
+        inputs = random_inputs(rng, block, 1, weights)
+        start, stop = reset_window(block)
+        cycles = frame_schedule(6 * BLOCKS_PER_FRAME, block, 10, 200)
+        cycles = sorted({cycle for cycle in cycles if not start - 2 <= cycle < stop} | {stop, stop + 1})
+        for cycle in cycles:
+            weight, x = inputs[int(rng.integers(0, len(inputs)))]
+            dematch_blocks.append((cycle, weight, arith.match(x, arith.size(block, weight), weight, block)))
+        match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 2, weights)]
+        match_blocks += [(stop, weight, x) for weight, x in random_inputs(rng, block, 0, weights)]
     return match_blocks, dematch_blocks, loop
+
+
+def reset_window(block):
+    """Cycles of the reset in traffic: from the first, up to the second."""
+    start = 2 * block * SIZING["rx_interleave"] + 37
+    return start, start + 3
 
 
 def write_case(folder, block, match_blocks, dematch_blocks):
@@ -260,7 +302,7 @@ def check_match(checks, records, block, sizing, match_blocks):
                           f"matcher block {index}: {cycle - starts[index][0]} cycles from start, "
                           f"expected {latency}")
         if index < len(handshakes) and index < len(starts):
-            checks.expect(starts[index][0] > handshakes[index],
+            checks.expect(starts[index][0] >= handshakes[index],
                           f"matcher block {index} started before it was taken")
     lanes = {lane for _, lane in starts}
     if total >= sizing["tx_lanes"] * sizing["tx_interleave"]:
@@ -271,7 +313,7 @@ def check_match(checks, records, block, sizing, match_blocks):
 def check_dematch(checks, records, block, sizing, dematch_blocks, every_lane):
     inputs = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["D"]]
     results = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["R"]]
-    starts = [(int(f[0]), int(f[1])) for f in records["T"]]
+    starts = [(int(f[0]), int(f[1]), int(f[2])) for f in records["T"]]
     checks.expect(not records["X"], f"dematcher queue refused {len(records['X'])} blocks")
     if dematch_blocks is not None:
         checks.expect(len(inputs) == len(dematch_blocks),
@@ -291,10 +333,42 @@ def check_dematch(checks, records, block, sizing, dematch_blocks, every_lane):
         checks.expect(seen_cycle - cycle == latency,
                       f"dematcher block {index}: result {seen_cycle - cycle} cycles after block_valid, "
                       f"expected {latency}")
-    lanes = {lane for _, lane in starts}
+    lanes = {lane for _, lane, _ in starts}
+    waited = max((wait for _, _, wait in starts), default=0)
     if every_lane:
         checks.expect(len(lanes) == sizing["rx_lanes"], f"dematcher used lanes {sorted(lanes)}")
-    return len(lanes), errors
+    return len(lanes), errors, waited
+
+
+def check_reset(checks, records, block, sizing, match_blocks, start, stop):
+    """Blocks taken before the reset may leave before it; after it only the blocks taken after it leave."""
+    handshakes = [int(fields[0]) for fields in records["H"]]
+    outputs = [(int(fields[0]), int(fields[1], 16)) for fields in records["M"]]
+    expected = [to_int(arith.match(x, arith.size(block, weight), weight, block)) for _, weight, x in match_blocks]
+    before = [value for cycle, value in outputs if cycle < start]
+    after = [value for cycle, value in outputs if cycle >= stop]
+    taken_after = [index for index, cycle in enumerate(handshakes) if cycle >= stop]
+    checks.expect(len(before) + len(after) == len(outputs), "matcher output during the reset")
+    checks.expect(before == expected[:len(before)], "matcher blocks before the reset differ from the model")
+    checks.expect(len(taken_after) > 0, "the matcher took no block after the reset")
+    checks.expect(after == [expected[index] for index in taken_after],
+                  f"after the reset the matcher gave {len(after)} blocks, expected the {len(taken_after)} "
+                  "taken after it, as the model gives them")
+
+    inputs = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["D"]]
+    results = [(int(f[0]), int(f[1]), int(f[2], 16)) for f in records["R"]]
+    latency = dematch_latency(block, sizing["rx_interleave"])
+    late = [entry for entry in inputs if entry[0] >= stop]
+    early = [entry for entry in inputs if entry[0] < start]
+    checks.expect(len(late) + len(early) == len(inputs), "received block during the reset")
+    expected_results = [(cycle + latency, *arith.dematch(to_bits(value, block), weight, block))
+                        for cycle, weight, value in early if cycle + latency < start]
+    expected_results += [(cycle + latency, *arith.dematch(to_bits(value, block), weight, block))
+                         for cycle, weight, value in late]
+    seen = [(cycle, x, error) for cycle, error, x in results]
+    wanted = [(cycle, x, int(error)) for cycle, x, error in expected_results]
+    checks.expect(seen == wanted, f"dematcher gave {len(seen)} results, expected {len(wanted)}: the blocks "
+                  "that finish before the reset and every block after it, each at its fixed latency")
 
 
 def check_loop(checks, records, block, match_blocks):
@@ -312,6 +386,9 @@ def main():
     parser.add_argument("--lift", type=int, default=256, choices=(32, 64, 128, 256))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"),
+                        help="folder to take the lane sources from, for example a copy with a planted bug")
+    parser.add_argument("--build", help="build and run folder")
     for key, value in SIZING.items():
         parser.add_argument("--" + key.replace("_", "-"), type=int, default=value)
     args = parser.parse_args()
@@ -319,8 +396,12 @@ def main():
     block = args.lift // 2
 
     tag = f"z{args.lift}_tx{sizing['tx_lanes']}x{sizing['tx_interleave']}_rx{sizing['rx_lanes']}x{sizing['rx_interleave']}"
-    build_folder = os.path.join(os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build")), "dm_unit", tag)
-    binary = build(args.lift, sizing, build_folder)
+    if COVERAGE:
+        tag += "_cov"
+    build_folder = args.build or os.path.join(os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build")),
+                                              "dm_unit", tag)
+    build_folder = os.path.abspath(build_folder)
+    binary = build(args.lift, sizing, build_folder, os.path.abspath(args.rtl))
     folder = os.path.join(build_folder, f"{args.case}_s{args.seed}")
     os.makedirs(folder, exist_ok=True)
     for stale in ("trace.txt", "sim.log"):
@@ -330,6 +411,13 @@ def main():
     match_blocks, dematch_blocks, loop = make_case(args.case, block, args.seed)
     write_case(folder, block, match_blocks, dematch_blocks)
     command = [binary, f"+data={folder}"] + (["+loop"] if loop else [])
+    if args.case == "reset":
+        start, stop = reset_window(block)
+        command += [f"+reset_at={start}", f"+reset_length={stop - start}"]
+    if COVERAGE:
+        os.makedirs(COVERAGE, exist_ok=True)
+        data = f"dm_unit_{args.case}_z{args.lift}_s{args.seed}.dat"
+        command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, data)}")
     start = time.time()
     try:
         with open(os.path.join(folder, "sim.log"), "w") as log:
@@ -344,18 +432,27 @@ def main():
 
     records = read_trace(os.path.join(folder, "trace.txt"))
     checks = Checks()
-    tx_lanes = check_match(checks, records, block, sizing, match_blocks)
-    rx_lanes, errors = check_dematch(checks, records, block, sizing, None if loop else dematch_blocks,
-                                     args.case == "burst")
+    if args.case == "reset":
+        check_reset(checks, records, block, sizing, match_blocks, *reset_window(block))
+        tx_lanes = len({fields[1] for fields in records["S"]})
+        rx_lanes = len({fields[1] for fields in records["T"]})
+        errors = waited = 0
+    else:
+        tx_lanes = check_match(checks, records, block, sizing, match_blocks)
+        rx_lanes, errors, waited = check_dematch(checks, records, block, sizing,
+                                                 None if loop else dematch_blocks, args.case == "burst")
     if loop:
         check_loop(checks, records, block, match_blocks)
     received = len(records["D"])
     if args.case == "errors":
         checks.expect(errors > 0, "no received block had a weight error")
+    if args.case == "crowd":
+        checks.expect(waited == 2, f"the longest wait for a slot was {waited} cycles, where the case makes 2")
     if received == 0 or not match_blocks:
         checks.expect(False, "the case drove no block")
     print(f"{args.case} LIFT={args.lift}: {len(match_blocks)} matcher blocks on {tx_lanes} lanes, "
-          f"{received} received blocks on {rx_lanes} lanes ({errors} with a weight error), "
+          f"{received} received blocks on {rx_lanes} lanes ({errors} with a weight error, "
+          f"longest wait for a slot {waited} cycles), "
           f"{checks.passed} checks passed, {checks.failed} failed, {time.time() - start:.1f} s")
     return 0 if checks.failed == 0 and checks.passed > 0 else 1
 
