@@ -358,7 +358,7 @@ module nyk_dm_deframe #(
   assign frame_buffer        = frame_buffer_reg;
 
   assign rx_framing_error    = frame_enabled & frame_end & ~(ends_good & frame_stored);
-  assign rx_frame_begin      = first_beat;
+  assign rx_frame_begin      = first_beat & rx_enable;
   assign rx_begin_weight     = rx_weight;
 
 endmodule

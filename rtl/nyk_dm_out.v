@@ -316,23 +316,24 @@ module nyk_dm_out #(
   // SEQUENCER
   // One item a cycle: the packed words, then the raw beats shifted up by the
   // part word r = 28k mod 64, then one last beat with the carry when r > 0.
-  reg  [COUNT_W-1:0] item_reg;
-  reg  [COUNT_W-1:0] words_end_reg;
-  reg  [COUNT_W-1:0] raw_stop_reg;
-  reg  [COUNT_W-1:0] last_item_reg;
-  reg  [        5:0] remainder_reg;
-  reg  [ BEAT_W-1:0] raw_addr_reg;
-  reg                send_shaped_reg;
-  reg                send_change_reg;
-  reg                send_uncorrectable_reg;
-  reg  [ RATE_W-1:0] send_rate_reg;
-  reg  [BLOCK_W-1:0] send_errors_reg;
-  reg  [VALID_W-1:0] last_valid_reg;
+  reg [COUNT_W-1:0] item_reg;
+  reg [COUNT_W-1:0] words_end_reg;
+  reg [COUNT_W-1:0] raw_stop_reg;
+  reg [COUNT_W-1:0] last_item_reg;
+  reg [5:0] remainder_reg;
+  reg [BEAT_W-1:0] raw_addr_reg;
+  reg send_shaped_reg;
+  reg send_change_reg;
+  reg send_uncorrectable_reg;
+  reg [RATE_W-1:0] send_rate_reg;
+  reg [VALID_W-1:0] last_valid_reg;
 
-  wire               item_word = item_reg < words_end_reg;
-  wire               item_raw = ~item_word & (item_reg < raw_stop_reg);
-  wire               item_first_raw = item_raw & (item_reg == words_end_reg);
-  wire               item_last = item_reg == last_item_reg;
+  wire [5:0] start_remainder = product_reg[start_slot][5:0];
+  wire [VALID_W-1:0] start_last_valid = start_remainder == 6'd0 ? FULL_BEAT : {1'b0, start_remainder};
+  wire item_word = item_reg < words_end_reg;
+  wire item_raw = ~item_word & (item_reg < raw_stop_reg);
+  wire item_first_raw = item_raw & (item_reg == words_end_reg);
+  wire item_last = item_reg == last_item_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -352,15 +353,13 @@ module nyk_dm_out #(
       words_end_reg <= {1'b0, product_reg[start_slot][PRODUCT_W-1:6]};
       raw_stop_reg <= raw_end_reg[start_slot];
       last_item_reg <= beats_reg[start_slot] - 1'b1;
-      remainder_reg <= product_reg[start_slot][5:0];
+      remainder_reg <= start_remainder;
       raw_addr_reg <= shaped_reg[start_slot] ? RAW_START : {BEAT_W{1'b0}};
       send_shaped_reg <= shaped_reg[start_slot];
       send_change_reg <= change_reg[start_slot];
       send_uncorrectable_reg <= uncorrectable_reg[start_slot];
       send_rate_reg <= rate_reg[start_slot];
-      send_errors_reg <= errors_reg[start_slot];
-      last_valid_reg         <= product_reg[start_slot][5:0] == 6'd0 ? FULL_BEAT :
-          {1'b0, product_reg[start_slot][5:0]};
+      last_valid_reg <= start_last_valid;
     end else if (send_active_reg) begin
       item_reg <= item_reg + 1'b1;
       if (item_raw) raw_addr_reg <= raw_addr_reg + 1'b1;
@@ -435,7 +434,10 @@ module nyk_dm_out #(
   reg  [BLOCK_W-1:0] errors_out_reg;
   reg                free_reg;
   reg                free_index_reg;
-  wire               send_error = send_errors_reg != {BLOCK_W{1'b0}};
+  // The weight errors are read at each beat, not at the start, to give the
+  // frame's last results four more cycles.
+  wire [BLOCK_W-1:0] send_errors = errors_reg[send_slot_reg];
+  wire               send_error = send_errors != {BLOCK_W{1'b0}};
   wire               send_bad = send_uncorrectable_reg | send_error | send_change_reg;
   wire [VALID_W-1:0] beat_bits = line_last_reg[2] ? last_valid_reg : FULL_BEAT;
 
@@ -460,7 +462,7 @@ module nyk_dm_out #(
       done_reg <= beat_last;
       shaped_out_reg <= beat_last & send_shaped_reg;
       bad_out_reg <= beat_last & send_bad;
-      errors_out_reg <= beat_last ? send_errors_reg : {BLOCK_W{1'b0}};
+      errors_out_reg <= beat_last ? send_errors : {BLOCK_W{1'b0}};
       free_reg <= beat_last | grant_valid;
       free_index_reg <= beat_last ? send_slot_reg : grant_slot;
     end

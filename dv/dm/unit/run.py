@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Build a receive unit's testbench, run its stimulus at each lifting size and check the trace."""
+import argparse
+import fcntl
+import importlib
+import os
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(ROOT, "model"))
+
+UNITS = {
+    "deframe": (["rtl/nyk_ram_1r1w.v", "rtl/nyk_dm_deframe.v"], "deframe_case"),
+    "out": (["rtl/nyk_ram_1r1w.v", "rtl/nyk_dm_size_table.v", "rtl/nyk_dm_out_pack.v",
+             "rtl/nyk_dm_out.v"], "out_case"),
+}
+COVERAGE = os.environ.get("NYK_COVERAGE")
+
+
+def build_dir():
+    base = os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build"))
+    return os.path.join(base, "dm_unit")
+
+
+def build(unit, lift):
+    folder = os.path.join(build_dir(), f"{unit}_z{lift}" + ("_cov" if COVERAGE else ""))
+    os.makedirs(folder, exist_ok=True)
+    top = f"tb_nyk_dm_{unit}"
+    sources = [os.path.join(ROOT, path) for path in UNITS[unit][0]]
+    sources.append(os.path.join(HERE, f"{top}.sv"))
+    binary = os.path.join(folder, "obj", top)
+    inputs = sources + [os.path.join(ROOT, "rtl", "nyk_defs.vh"), os.path.abspath(__file__)]
+    with open(os.path.join(folder, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        newest = max(os.path.getmtime(path) for path in inputs)
+        if os.path.exists(binary) and os.path.getmtime(binary) >= newest:
+            return binary
+        command = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
+                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top,
+                   f"-GLIFT={lift}", f"+define+NYK_LIFT={lift}",
+                   "-I" + os.path.join(ROOT, "rtl"), "--Mdir", os.path.join(folder, "obj"),
+                   "-o", top] + sources
+        if COVERAGE:
+            command += ["--coverage-line", "--coverage-user"]
+        with open(os.path.join(folder, "build.log"), "w") as log:
+            code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+        if code != 0:
+            with open(os.path.join(folder, "build.log")) as log:
+                print(log.read()[-4000:])
+            raise SystemExit(f"FAIL: build of {top} at LIFT={lift}")
+    return binary
+
+
+def run_case(unit, lift, seed, timeout):
+    case = importlib.import_module(UNITS[unit][1])
+    binary = build(unit, lift)
+    folder = os.path.join(build_dir(), f"{unit}_z{lift}_s{seed}")
+    os.makedirs(folder, exist_ok=True)
+    stimulus = os.path.join(folder, "stimulus.txt")
+    trace = os.path.join(folder, "trace.txt")
+    lines, expected = case.generate(lift, seed)
+    with open(stimulus, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    if os.path.exists(trace):
+        os.remove(trace)
+    command = [binary, f"+stimulus={stimulus}", f"+trace={trace}"]
+    if COVERAGE:
+        os.makedirs(COVERAGE, exist_ok=True)
+        command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, f'dm_{unit}_z{lift}_s{seed}.dat')}")
+    try:
+        code = subprocess.call(command, stdout=subprocess.DEVNULL, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        code = -1
+    if code != 0 or not os.path.exists(trace):
+        return [f"simulation did not finish (exit {code})"], {}
+    with open(trace) as handle:
+        return case.check(handle.readlines(), expected)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("unit", choices=sorted(UNITS))
+    parser.add_argument("--lift", type=int, action="append", choices=(32, 64, 128, 256))
+    parser.add_argument("--seed", type=int, action="append")
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    failed = False
+    for lift in args.lift or [256, 32]:
+        for seed in args.seed or [1]:
+            start = time.time()
+            errors, seen = run_case(args.unit, lift, seed, args.timeout)
+            summary = " ".join(f"{name}={value}" for name, value in sorted(seen.items()))
+            status = "FAIL" if errors else "PASS"
+            print(f"{status}: {args.unit} LIFT={lift} seed {seed} ({time.time() - start:.0f} s) {summary}")
+            for line in errors[:20]:
+                print("  " + line)
+            if len(errors) > 20:
+                print(f"  ... {len(errors) - 20} more")
+            failed |= bool(errors)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
