@@ -434,10 +434,12 @@ module nyk_dm_out #(
   reg  [BLOCK_W-1:0] errors_out_reg;
   reg                free_reg;
   reg                free_index_reg;
-  // The weight errors are read at each beat, not at the start, to give the
-  // frame's last results four more cycles.
+  // The weight errors are read at each beat, and a result taken in the
+  // cycle of the first beat's flags still counts, to give the frame's last
+  // result as much time as the first beat allows.
   wire [BLOCK_W-1:0] send_errors = errors_reg[send_slot_reg];
-  wire               send_error = send_errors != {BLOCK_W{1'b0}};
+  wire               late_error = take_result & result_weight_error & (head == send_slot_reg);
+  wire               send_error = (send_errors != {BLOCK_W{1'b0}}) | late_error;
   wire               send_bad = send_uncorrectable_reg | send_error | send_change_reg;
   wire [VALID_W-1:0] beat_bits = line_last_reg[2] ? last_valid_reg : FULL_BEAT;
 
@@ -468,10 +470,11 @@ module nyk_dm_out #(
     end
   end
 
-  assign m_data_tdata            = tdata_reg;
-  assign m_data_tvalid           = tvalid_reg;
-  assign m_data_tlast            = tlast_reg;
-  assign m_data_tuser            = tuser_reg;
+  // The stream is held low in the first cycle of a reset too
+  assign m_data_tdata            = tdata_reg & {INFO_W{~rst}};
+  assign m_data_tvalid           = tvalid_reg & ~rst;
+  assign m_data_tlast            = tlast_reg & ~rst;
+  assign m_data_tuser            = tuser_reg & {USER_W{~rst}};
   assign rx_packet_done          = done_reg;
   assign rx_packet_shaped        = shaped_out_reg;
   assign rx_packet_bad           = bad_out_reg;
