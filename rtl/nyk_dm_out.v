@@ -203,13 +203,14 @@ module nyk_dm_out #(
           grouped_reg[b] <= 1'b0;
           if (aborted_reg[b]) free_request_reg[b] <= 1'b1;
         end
-        if (abort_valid && abort_buffer == b[0]) begin
-          if (grouped_reg[b]) aborted_reg[b] <= 1'b1;
-          else free_request_reg[b] <= 1'b1;
-        end
         if (store_valid && store_buffer == b[0]) begin
           grouped_reg[b] <= push;
           aborted_reg[b] <= 1'b0;
+        end
+        // A frame that ends at its first beat is stored and aborted at once
+        if (abort_valid && abort_buffer == b[0]) begin
+          if (grouped_reg[b] || (push && store_buffer == b[0])) aborted_reg[b] <= 1'b1;
+          else free_request_reg[b] <= 1'b1;
         end
         if (frame_valid && frame_buffer == b[0]) waiting_reg[b] <= 1'b1;
         // A packet that would overlap the one being sent is dropped, which
@@ -270,6 +271,7 @@ module nyk_dm_out #(
       .result_size      (size_reg[head]),
       .result_slot      (head),
       .result_last      (result_last),
+      .group_clear      (head_empty),
       .even_write_enable(even_write_enable),
       .even_write_addr  (even_write_addr),
       .even_write_data  (even_write_data),

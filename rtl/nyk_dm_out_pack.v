@@ -13,6 +13,7 @@ module nyk_dm_out_pack #(
     input wire [`NYK_DM_SIZE_W-1:0] result_size,
     input wire                      result_slot,
     input wire                      result_last,
+    input wire                      group_clear,
 
     // WORD STORE, EVEN AND ODD WORDS
     output wire                                 even_write_enable,
@@ -42,6 +43,8 @@ module nyk_dm_out_pack #(
   integer               i;
 
   // STAGE 0: ALIGN TO THE FILL
+  // A frame with a framing error can end without a last result, and then
+  // group_clear starts the next frame at the first bit.
   // Block x enters the stream most significant bit first. The reversed
   // block sits above one spare word, so one right shift by
   // 64 + N - k - fill puts its first bit at the fill position.
@@ -65,8 +68,8 @@ module nyk_dm_out_pack #(
     if (rst) begin
       fill_reg <= {FILL_W{1'b0}};
       base_reg <= {INDEX_W{1'b0}};
-    end else if (result_valid) begin
-      if (result_last) begin
+    end else if (group_clear | result_valid) begin
+      if (group_clear | result_last) begin
         fill_reg <= {FILL_W{1'b0}};
         base_reg <= {INDEX_W{1'b0}};
       end else begin
@@ -84,6 +87,7 @@ module nyk_dm_out_pack #(
   reg [ INDEX_W-1:0] base_line_reg[0:2];
   reg [         2:0] slot_reg;
   reg [         2:0] last_reg;
+  reg [         2:0] clear_reg;
 
   always @(posedge clk) begin
     if (rst) valid_reg <= 3'b000;
@@ -104,6 +108,11 @@ module nyk_dm_out_pack #(
     end
     slot_reg <= {slot_reg[1:0], result_slot};
     last_reg <= {last_reg[1:0], result_last};
+  end
+
+  always @(posedge clk) begin
+    if (rst) clear_reg <= 3'b000;
+    else clear_reg <= {clear_reg[1:0], group_clear};
   end
 
   // STAGE 4: MERGE
@@ -132,6 +141,7 @@ module nyk_dm_out_pack #(
 
   always @(posedge clk) begin
     if (rst) acc_reg <= {INFO_W{1'b0}};
+    else if (clear_reg[2]) acc_reg <= {INFO_W{1'b0}};
     else if (merge_valid) acc_reg <= last_reg[2] ? {INFO_W{1'b0}} : acc_next;
   end
 
