@@ -75,18 +75,21 @@ than 64 bits can complete two words at once. The part word left after block
 and then the raw beats, and the raw beats are shifted up by r = 28k mod 64 over
 two stages, each filling its top with the carry of the beat before.
 
-Every shaped frame that the deframer stores is announced with ``store_valid``,
-so the output unit knows the slot and k(W) of each result before it arrives.
-A frame that ends in a framing error can already have blocks in the
-dematcher. The deframer reports their number with ``abort_valid``, and the
-output unit drops that many results before it frees the buffer.
+Every frame that the deframer stores is announced with ``store_valid``, and
+the output unit keeps a queue of up to four result groups, one per shaped
+frame, so it knows the slot and k(W) of each result before it arrives. A frame
+that ends in a framing error can already have blocks in the dematcher. The
+deframer frees its buffer at that beat and reports the number of blocks with
+``abort_valid``, and the output unit drops that many results. Such results can
+arrive after the next frame has taken the buffer, and they neither write its
+weight errors nor outlast its own results, which come after them.
 
 The receive side holds two frames. By the codec's release latencies, frames
 two apart leave the codec at least 656 cycles apart (two periods of 456 cycles
 less the largest step of the release latency, 256 cycles), so a buffer is
-always free when a frame begins. A frame that still finds both buffers held is
-discarded as a framing error, and a packet whose start falls within the one
-being sent is dropped. Neither can happen within the codec's release rule.
+always free when a frame begins. A packet whose start falls within the one
+being sent is dropped and its buffer freed, which cannot happen within the
+codec's release rule.
 
 Sizing
 ------
@@ -167,7 +170,7 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
    * - nyk_dm_out
      - nyk_dm_deframe
      - ``buffer_free`` with ``buffer_index`` in the cycle of a packet's last
-       beat, or after the last result of a frame with a framing error
+       beat
    * - nyk_dm_out
      - nyk_dm_csr
      - ``rx_packet_done``, ``rx_packet_shaped``, ``rx_packet_bad``,

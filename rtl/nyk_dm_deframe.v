@@ -150,8 +150,9 @@ module nyk_dm_deframe #(
   end
 
   // BUFFERS
-  // A buffer is held from its frame's first beat until the output frees it.
-  // Pending marks a frame that ended well and whose packet is still to leave.
+  // A buffer is held from its frame's first beat to its packet's last beat,
+  // or to the beat that ends it with a framing error. Pending marks a frame
+  // that ended well and whose packet is still to leave.
   reg  busy_reg;
   wire take_buffer = first_beat & rx_enable & buffer_open;
 
@@ -166,6 +167,7 @@ module nyk_dm_deframe #(
         pending_reg[buffer_index] <= 1'b0;
       end
       if (take_buffer) held_reg[buffer_pick] <= 1'b1;
+      if (stored_beat & (ends_early | ends_missing)) held_reg[frame_buffer_now] <= 1'b0;
       if (ends_good & frame_stored) pending_reg[frame_buffer_now] <= 1'b1;
       if (live_beat & frame_enabled) busy_reg <= ~frame_end;
     end

@@ -61,6 +61,8 @@ module nyk_dm_out #(
   localparam PRODUCT_W = SIZE_W + 5;  // 28 k
   localparam COUNT_W = 7;  // beats and items of a packet, up to 96
   localparam AGE_W = 9;
+  localparam GROUPS = 4;  // result groups in flight, two held frames and two aborted
+  localparam GROUP_W = 2;
   // Items leave the sequencer four cycles before their beat is on the port,
   // and the sequencer starts one cycle after the age matches.
   localparam START_LEAD = `NYK_DM_RX_LATENCY - 4;
@@ -85,9 +87,6 @@ module nyk_dm_out #(
   );
 
   reg [   SIZE_W-1:0] size_reg          [0:1];
-  reg [          1:0] grouped_reg;
-  reg [          1:0] aborted_reg;
-  reg [  BLOCK_W-1:0] expected_reg      [0:1];
   reg [  BLOCK_W-1:0] errors_reg        [0:1];
   reg [          1:0] waiting_reg;
   reg [    AGE_W-1:0] age_reg           [0:1];
@@ -113,64 +112,79 @@ module nyk_dm_out #(
   end
 
   // RESULT GROUPS
-  // The results of the shaped frames arrive in frame order. The order queue
-  // names the slot of each such frame, oldest first.
-  reg [1:0] order_reg;
-  reg [1:0] order_count_reg;
+  // The results of the shaped frames arrive in frame order, and each such
+  // frame has a group here, oldest first. A frame with a framing error gives
+  // its buffer back at once, so its group can outlive it and more groups
+  // than buffers can be in flight. Only the newest group can still be open,
+  // because frames on s_info do not overlap.
+  reg [GROUP_W-1:0] group_head_reg;
+  reg [GROUP_W:0] group_count_reg;
+  reg [GROUPS-1:0] group_slot_reg;
+  reg [GROUPS-1:0] group_open_reg;
+  reg [GROUPS-1:0] group_aborted_reg;
+  reg [SIZE_W-1:0] group_size_reg[0:GROUPS-1];
+  reg [BLOCK_W-1:0] group_expected_reg[0:GROUPS-1];
   reg [BLOCK_W-1:0] consumed_reg;
-  reg [1:0] free_request_reg;
 
-  wire head = order_reg[0];
-  wire head_valid = order_count_reg != 2'd0;
-  wire [BLOCK_W-1:0] head_expected = aborted_reg[head] ? expected_reg[head] : FULL_BLOCKS;
+  wire [GROUP_W-1:0] group_tail = group_head_reg + group_count_reg[GROUP_W-1:0];
+  wire [GROUP_W-1:0] group_newest = group_tail - 1'b1;
+  wire head_valid = group_count_reg != {(GROUP_W + 1) {1'b0}};
+  wire head = group_slot_reg[group_head_reg];
+  wire head_aborted = group_aborted_reg[group_head_reg];
+  wire [  BLOCK_W-1:0] head_expected = head_aborted ? group_expected_reg[group_head_reg] :
+      FULL_BLOCKS;
   wire [BLOCK_W-1:0] consumed_next = consumed_reg + 1'b1;
   wire take_result = result_valid & head_valid;
   wire result_last = consumed_next == head_expected;
-  wire               head_empty = ~result_valid & head_valid & aborted_reg[head] &
-      (consumed_reg == head_expected);
+  wire head_empty = ~result_valid & head_valid & head_aborted & (consumed_reg == head_expected);
   wire pop = (take_result & result_last) | head_empty;
-  wire push = store_valid & (store_weight != {WEIGHT_W{1'b0}});
+  wire push = store_valid & (store_weight != {WEIGHT_W{1'b0}}) & ~group_count_reg[GROUP_W];
+  // A frame that ends at its first beat is stored and aborted in one cycle
+  wire [GROUP_W-1:0] abort_entry = push ? group_tail : group_newest;
+  wire abort_open = push ? store_buffer == abort_buffer :
+      head_valid & group_open_reg[group_newest] & (group_slot_reg[group_newest] == abort_buffer);
 
   always @(posedge clk) begin
     if (rst) begin
-      order_reg       <= 2'b00;
-      order_count_reg <= 2'd0;
-      consumed_reg    <= {BLOCK_W{1'b0}};
+      group_head_reg    <= {GROUP_W{1'b0}};
+      group_count_reg   <= {(GROUP_W + 1) {1'b0}};
+      group_open_reg    <= {GROUPS{1'b0}};
+      group_aborted_reg <= {GROUPS{1'b0}};
+      consumed_reg      <= {BLOCK_W{1'b0}};
     end else begin
       if (pop) consumed_reg <= {BLOCK_W{1'b0}};
       else if (take_result) consumed_reg <= consumed_next;
-      case ({
-        push, pop
-      })
-        2'b10: begin
-          order_reg[order_count_reg[0]] <= store_buffer;
-          order_count_reg <= order_count_reg + 1'b1;
-        end
-        2'b01: begin
-          order_reg[0]    <= order_reg[1];
-          order_count_reg <= order_count_reg - 1'b1;
-        end
-        2'b11: begin
-          if (order_count_reg == 2'd2) begin
-            order_reg[0] <= order_reg[1];
-            order_reg[1] <= store_buffer;
-          end else begin
-            order_reg[0] <= store_buffer;
-          end
-        end
-        default: ;
-      endcase
+      if (pop) group_head_reg <= group_head_reg + 1'b1;
+      group_count_reg <= group_count_reg + push - pop;
+      if (push) begin
+        group_open_reg[group_tail]    <= 1'b1;
+        group_aborted_reg[group_tail] <= 1'b0;
+      end
+      if (frame_valid && head_valid) group_open_reg[group_newest] <= 1'b0;
+      if (abort_valid && abort_open) begin
+        group_open_reg[abort_entry]    <= 1'b0;
+        group_aborted_reg[abort_entry] <= 1'b1;
+      end
     end
   end
 
+  always @(posedge clk) begin
+    if (push) begin
+      group_slot_reg[group_tail] <= store_buffer;
+      group_size_reg[group_tail] <= store_size;
+    end
+    if (abort_valid) group_expected_reg[abort_entry] <= abort_blocks;
+  end
+
   // SLOT STATE
-  reg  send_active_reg;
-  reg  send_slot_reg;
-  reg  packet_free;
-  reg  start_valid;
-  reg  start_slot;
-  reg  grant_valid;
-  reg  grant_slot;
+  reg send_active_reg;
+  reg send_slot_reg;
+  reg packet_free;
+  reg start_valid;
+  reg start_slot;
+  reg grant_valid;
+  reg grant_slot;
+  reg [1:0] free_request_reg;
   wire start_taken = start_valid & ~send_active_reg;
 
   always @(*) begin
@@ -192,26 +206,11 @@ module nyk_dm_out #(
 
   always @(posedge clk) begin
     if (rst) begin
-      grouped_reg      <= 2'b00;
-      aborted_reg      <= 2'b00;
       waiting_reg      <= 2'b00;
       free_request_reg <= 2'b00;
     end else begin
       for (b = 0; b < 2; b = b + 1) begin
         if (grant_valid && grant_slot == b[0]) free_request_reg[b] <= 1'b0;
-        if (pop && head == b[0]) begin
-          grouped_reg[b] <= 1'b0;
-          if (aborted_reg[b]) free_request_reg[b] <= 1'b1;
-        end
-        if (store_valid && store_buffer == b[0]) begin
-          grouped_reg[b] <= push;
-          aborted_reg[b] <= 1'b0;
-        end
-        // A frame that ends at its first beat is stored and aborted at once
-        if (abort_valid && abort_buffer == b[0]) begin
-          if (grouped_reg[b] || (push && store_buffer == b[0])) aborted_reg[b] <= 1'b1;
-          else free_request_reg[b] <= 1'b1;
-        end
         if (frame_valid && frame_buffer == b[0]) waiting_reg[b] <= 1'b1;
         // A packet that would overlap the one being sent is dropped, which
         // only frames closer than the codec's release rule can cause.
@@ -223,16 +222,17 @@ module nyk_dm_out #(
     end
   end
 
+  // Results of a group already aborted can arrive after its buffer has been
+  // given to the next frame, and are not counted there.
   always @(posedge clk) begin
     for (b = 0; b < 2; b = b + 1) begin
       if (store_valid && store_buffer == b[0]) begin
         size_reg[b]   <= store_size;
         errors_reg[b] <= {BLOCK_W{1'b0}};
-        shaped_reg[b] <= push;
-      end else if (take_result && result_weight_error && head == b[0]) begin
+        shaped_reg[b] <= store_weight != {WEIGHT_W{1'b0}};
+      end else if (take_result && result_weight_error && !head_aborted && head == b[0]) begin
         errors_reg[b] <= errors_reg[b] + 1'b1;
       end
-      if (abort_valid && abort_buffer == b[0]) expected_reg[b] <= abort_blocks;
       if (frame_valid && frame_buffer == b[0]) begin
         shaped_reg[b]        <= frame_weight != {WEIGHT_W{1'b0}};
         change_reg[b]        <= frame_change;
@@ -268,7 +268,7 @@ module nyk_dm_out #(
       .rst              (rst),
       .result_valid     (take_result),
       .result_data      (result_data),
-      .result_size      (size_reg[head]),
+      .result_size      (group_size_reg[group_head_reg]),
       .result_slot      (head),
       .result_last      (result_last),
       .group_clear      (head_empty),
@@ -426,23 +426,23 @@ module nyk_dm_out #(
   always @(*) packet_free = beat_last;
 
   // OUTPUT REGISTERS
-  reg  [ INFO_W-1:0] tdata_reg;
-  reg                tvalid_reg;
-  reg                tlast_reg;
-  reg  [ USER_W-1:0] tuser_reg;
-  reg                done_reg;
-  reg                shaped_out_reg;
-  reg                bad_out_reg;
-  reg  [BLOCK_W-1:0] errors_out_reg;
-  reg                free_reg;
-  reg                free_index_reg;
+  reg [INFO_W-1:0] tdata_reg;
+  reg tvalid_reg;
+  reg tlast_reg;
+  reg [USER_W-1:0] tuser_reg;
+  reg done_reg;
+  reg shaped_out_reg;
+  reg bad_out_reg;
+  reg [BLOCK_W-1:0] errors_out_reg;
+  reg free_reg;
+  reg free_index_reg;
   // The weight errors are read at each beat, and a result taken in the
   // cycle of the first beat's flags still counts, to give the frame's last
   // result as much time as the first beat allows.
   wire [BLOCK_W-1:0] send_errors = errors_reg[send_slot_reg];
-  wire               late_error = take_result & result_weight_error & (head == send_slot_reg);
-  wire               send_error = (send_errors != {BLOCK_W{1'b0}}) | late_error;
-  wire               send_bad = send_uncorrectable_reg | send_error | send_change_reg;
+  wire late_error = take_result & result_weight_error & ~head_aborted & (head == send_slot_reg);
+  wire send_error = (send_errors != {BLOCK_W{1'b0}}) | late_error;
+  wire send_bad = send_uncorrectable_reg | send_error | send_change_reg;
   wire [VALID_W-1:0] beat_bits = line_last_reg[2] ? last_valid_reg : FULL_BEAT;
 
   always @(posedge clk) begin

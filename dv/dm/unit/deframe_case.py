@@ -194,6 +194,8 @@ class Reference:
                          frame_uncorrectable=inp["user"] >> 8, frame_rate=inp["user"] & 15,
                          frame_buffer=frame["buffer"])
         elif frame["stored"]:
+            # A frame with a framing error gives its buffer back at its end
+            self.held[frame["buffer"]] = False
             later.update(abort_valid=1, abort_buffer=frame["buffer"], abort_blocks=frame["blocks"])
 
     def blocks(self, frame, index, data, later):
@@ -233,12 +235,10 @@ def schedule(shape, cycles, rng):
         if inp["rst"]:
             frees = {k: v for k, v in frees.items() if k <= c}
         later = out.get(c + 1, {})
-        # Frees: a good frame after its packet, an aborted one after its results
+        # A good frame is freed after its packet
         if later.get("frame_valid"):
             pending_frees.append((c + rng.choice([30, 200, 447, rng.randint(2, 600)]),
                                   later["frame_buffer"]))
-        if later.get("abort_valid"):
-            pending_frees.append((c + rng.randint(2, 80), later["abort_buffer"]))
         for when, buffer in list(pending_frees):
             slot = when
             while slot in frees:

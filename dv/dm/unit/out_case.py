@@ -7,9 +7,6 @@ LATENCY = 448
 BLOCKS = 28
 TRACE_FIELDS = ("tvalid", "tlast", "tuser", "tdata", "done", "shaped", "bad", "errors", "free",
                 "free_index", "raw_read_enable", "raw_read_buffer", "raw_read_addr")
-# A frame with a framing error frees its buffer within this many cycles of its
-# last result (or of the abort when no result is owed).
-ABORT_WINDOW = 8
 
 
 class Shape:
@@ -69,7 +66,6 @@ class Plan:
         self.rng = rng
         self.events = {}
         self.expect = {}
-        self.windows = []
         self.frames = []
 
     def put(self, cycle, **fields):
@@ -93,6 +89,9 @@ def deadlines(shape, frame):
 
 def result_times(shape, frame, cursor, count, rng):
     start = max(cursor + 1, frame["t0"] + 2)
+    if frame["kind"] == "abort":
+        # Late enough, at times, to come after the next frame took the buffer
+        start = max(start, frame["abort_cycle"] + rng.choice([-40, 0, 120, 250]))
     if count == 0:
         return []
     if frame["mode"] == "deadline" and count == BLOCKS:
@@ -129,6 +128,8 @@ def plan_frames(lift, seed):
     reset_index = len(weights) // 2
     for index, weight in enumerate(weights):
         gap = rng.choices([456, 200, rng.randint(457, 900)], [60, 15, 25])[0]
+        if plan.frames and plan.frames[-1]["kind"] == "abort" and rng.random() < 0.5:
+            gap = 200
         if last_gap == 200 and gap == 200:
             gap = 456
         t = max(t_history[-1] + gap, t_history[-2] + 656, shape.beats + 10)
@@ -160,6 +161,8 @@ def plan_frames(lift, seed):
             frame["x"] = [rng.getrandbits(k) if k else 0 for _ in range(BLOCKS)]
         frame["errors"] = [int(rng.random() < 0.05) for _ in range(BLOCKS)] \
             if rng.random() < 0.5 else [0] * BLOCKS
+        if kind == "abort":
+            frame["errors"] = [int(rng.random() < 0.3) for _ in range(BLOCKS)]
         if frame["mode"] == "deadline" and rng.random() < 0.4:
             # Only the last block, taken as late as the first beat allows
             frame["errors"] = [0] * (BLOCKS - 1) + [1]
@@ -190,9 +193,7 @@ def plan_frames(lift, seed):
         if kind == "good":
             free_at[buffer] = t + LATENCY
         else:
-            trigger = max(times[-1] if times else 0, frame["abort_cycle"])
-            frame["trigger"] = trigger
-            free_at[buffer] = trigger + ABORT_WINDOW
+            free_at[buffer] = frame["abort_cycle"] - 1
         plan.frames.append(frame)
         if index == reset_index:
             # Reset five beats before this frame's packet ends
@@ -211,10 +212,6 @@ def expectations(shape, plan):
     for frame in plan.frames:
         before_reset = reset_at is None or frame["t0"] < reset_at
         if frame["kind"] == "abort":
-            if before_reset and frame["trigger"] + ABORT_WINDOW >= reset_at:
-                continue
-            plan.windows.append([frame["trigger"] + 1, frame["trigger"] + ABORT_WINDOW,
-                                 frame["buffer"]])
             continue
         beats, user, last_bits, errors, bad = packet(shape, frame)
         last = frame["t"] + LATENCY
@@ -286,17 +283,15 @@ def generate(lift, seed):
              "aborted": sum(1 for f in plan.frames if f["kind"] == "abort"),
              "deadline": sum(1 for f in plan.frames if f["mode"] == "deadline"
                              and f["kind"] == "good" and f["weight"])}
-    return lines, {"cycles": length, "expect": plan.expect, "windows": plan.windows,
-                   "stats": stats}
+    return lines, {"cycles": length, "expect": plan.expect, "stats": stats}
 
 
 # CHECK
 
 def check(trace_lines, expected):
     expect = expected["expect"]
-    windows = [list(w) + [False] for w in expected["windows"]]
     errors = []
-    seen = {"beats": 0, "packets": 0, "aborted_frees": 0}
+    seen = {"beats": 0, "packets": 0}
     rows = 0
     for line in trace_lines:
         parts = line.split()
@@ -314,22 +309,10 @@ def check(trace_lines, expected):
                 errors.append(f"cycle {c}: {name} {got[name]:x}, expected {want.get(name, 0):x}")
         seen["beats"] += got["tvalid"]
         seen["packets"] += got["done"]
-        if got["free"]:
-            if want.get("free") and want["free_index"] == got["free_index"]:
-                pass
-            else:
-                for window in windows:
-                    if not window[3] and window[0] <= c <= window[1] and window[2] == got["free_index"]:
-                        window[3] = True
-                        seen["aborted_frees"] += 1
-                        break
-                else:
-                    errors.append(f"cycle {c}: buffer_free of buffer {got['free_index']} not expected")
-        elif want.get("free"):
-            errors.append(f"cycle {c}: buffer_free expected for buffer {want['free_index']}")
-    for window in windows:
-        if not window[3]:
-            errors.append(f"no buffer_free of buffer {window[2]} in cycles {window[0]}..{window[1]}")
+        want_free = (want.get("free", 0), want.get("free_index", 0))
+        if (got["free"], got["free_index"] if got["free"] else 0) != want_free:
+            errors.append(f"cycle {c}: buffer_free {got['free']} of buffer {got['free_index']}, "
+                          f"expected {want_free[0]} of buffer {want_free[1]}")
     if rows != expected["cycles"]:
         errors.append(f"trace has {rows} cycles, stimulus {expected['cycles']}")
     seen.update({"expected_" + name: value for name, value in expected["stats"].items()})
