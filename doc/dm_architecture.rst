@@ -75,6 +75,41 @@ than 64 bits can complete two words at once. The part word left after block
 and then the raw beats, and the raw beats are shifted up by r = 28k mod 64 over
 two stages, each filling its top with the carry of the beat before.
 
+The output unit needs the result of block j by cycle
+t + 473 - B + floor(jk/64), with B = ceil(D(W)/64), because that result's first
+word is read four cycles later, and the result of block 27 also by t + 480 - B,
+because the first beat carries the weight errors of all 28 blocks. Some frames
+of the unit bench (test ``dm_unit_out``) deliver every result exactly at these
+cycles. With beats in consecutive cycles and the dematcher's fixed latency of
+3(N - 1) + 9 cycles, the least margin over every W and block is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - LIFT
+     - Dematcher latency
+     - Least margin
+     - Where
+   * - 256
+     - 390
+     - 35
+     - W = 56 (B = 94), block 27
+   * - 128
+     - 198
+     - 254
+     - W = 29 (B = 47), block 27
+   * - 64
+     - 102
+     - 349
+     - W = 13 (B = 23), block 27
+   * - 32
+     - 54
+     - 395
+     - W = 1 (B = 7), block 27
+
+The margin is the same for back-to-back frames and for two frames 200 cycles
+apart, because the latency of the dematcher does not depend on the spacing.
+
 Every frame that the deframer stores is announced with ``store_valid``, and
 the output unit keeps a queue of up to four result groups, one per shaped
 frame, so it knows the slot and k(W) of each result before it arrives. A frame

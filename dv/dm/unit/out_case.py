@@ -1,9 +1,23 @@
 """Output unit stimulus and its expected packets, from the packet rules of the specification."""
+import os
 import random
+import re
 
 from dm import arith
 
-LATENCY = 448
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+
+
+def receive_latency():
+    """The receive latency as the shared definitions give it."""
+    with open(os.path.join(ROOT, "rtl", "nyk_defs.vh")) as handle:
+        found = re.search(r"`define NYK_DM_RX_LATENCY\s+(\d+)", handle.read())
+    if not found:
+        raise SystemExit("NYK_DM_RX_LATENCY not found in rtl/nyk_defs.vh")
+    return int(found.group(1))
+
+
+LATENCY = receive_latency()
 BLOCKS = 28
 TRACE_FIELDS = ("tvalid", "tlast", "tuser", "tdata", "done", "shaped", "bad", "errors", "free",
                 "free_index", "raw_read_enable", "raw_read_buffer", "raw_read_addr")
