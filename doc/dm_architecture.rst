@@ -27,20 +27,46 @@ beginning it samples TX_ENABLE and W, tells the frame unit (``begin_valid``,
 its raw bits to the frame unit as 64-bit beats, in stream order. At W = 0 it
 sends 24Z/64 raw beats and no block.
 
-``nyk_dm_match`` holds TX_LANES lanes. Blocks are assigned to lanes in turn
-and each lane interleaves TX_INTERLEAVE blocks in its loop pipeline, taking
-one step of one block a cycle. The ratios (n - w) inv(n) of both possible next
-states are formed a step ahead, so the loop holds one multiply of R by a
-ratio, the compare with V, the subtract and the normalizing shift. Every block
-takes the same number of cycles, so blocks leave in the order they entered,
-one a cycle at most, and no reorder buffer is needed. A lane reads the block's
-input bits from its own copy, left aligned, one bit per doubling.
+``nyk_dm_match`` holds TX_LANES lanes, and each lane interleaves
+TX_INTERLEAVE blocks in its loop pipeline, taking one step of one block a
+cycle. A block that is handed over waits in a queue of two blocks
+(``block_ready`` is high while the queue has room) until the next lane in turn
+has a free slot at its entry, and starts in the handover cycle itself when the
+queue is empty and a slot is free. The loop has four stages:
+
+#. T0 as the sum of the two partial products of R by the ratio.
+#. The compare with V, the subtract, and the ratios (n - w) inv(n) of both
+   possible next states.
+#. The normalizing shift of R and V, with V taking the next input bits, and the
+   choice of the next ratio by the bit.
+#. The two partial products of the new R by the top and bottom 7 bits of the
+   ratio.
+
+Every block takes the same number of cycles from its start, so blocks leave in
+the order they started, one a cycle at most, and no reorder buffer is needed.
+A lane reads the block's input bits from its own copy, left aligned, one bit
+per doubling.
 
 ``nyk_dm_frame`` keeps two frame buffers of 24Z/64 words of 64 bits in
 ``nyk_ram_1r1w``. Raw beats are written at their place as they come, blocks as
 they leave the matcher, and a frame whose last block and last raw beat are
 written is offered to the codec, oldest first, under ``m_info_tready``. A
 buffer is granted again to ``nyk_dm_in`` once its last beat has been taken.
+
+The raw beats and the blocks are written into two stores, because the raw
+beats of one frame and the blocks of the same or the other frame can arrive
+in the same cycle and a store has one write port. The raw store holds both
+buffers whole (2 x 24Z/64 words of 64 bits), since a frame at W = 0 is raw
+throughout. The block store holds the 28 blocks of each buffer in rows of
+max(N, 64) bits, so a row is one block at Z >= 128 and gathers two or four
+blocks at Z = 64 and Z = 32. A frame at W >= 1 reads its first 28N/64 beats
+from the block store and the rest from the raw store.
+
+``nyk_dm_in`` keeps the client bits in a register of max(N, 64) + 64 bits
+with the first stream bit at the top. In each cycle it either appends a beat
+or takes a block or a raw beat, never both, so that each path holds one
+barrel shift. A frame needs at most 96 appends and 96 takes, well inside the
+shortest frame period.
 
 Receive
 -------
@@ -52,12 +78,29 @@ as soon as its N bits are in (two beats at Z = 256). At a frame's last beat it
 passes the frame's descriptor (W, guard flag, rate, uncorrectable flag) to
 ``nyk_dm_out``, or a framing error that discards it.
 
-``nyk_dm_dematch`` holds RX_LANES lanes of RX_INTERLEAVE blocks each. Its loop
-is the matcher's without the compare, because the received bit is known. The
-index low is added outside the loop in carry-save form (the bottom register
-and a carry vector that shift with it), and the carries are resolved with the
-final round-up over several cycles after the block's last step, so no wide add
-sits in one cycle. Results leave in block order.
+``nyk_dm_dematch`` holds RX_LANES lanes of RX_INTERLEAVE blocks each, behind
+a queue of four blocks with no ready. Its loop is the matcher's without the
+compare, because the received bit is known, in three stages:
+
+#. T0 from the partial products, and the bit, forced to 0 at w = 0 and to 1
+   at w = n.
+#. The subtract, the normalizing shift of R and the next ratio.
+#. The index update and the partial products of the next step.
+
+The index low is kept in carry-save form: a 12-bit bottom register, the bits
+above it and a carry vector, all shifting together. A carry out of the bottom
+sets the lowest bit of the carry vector, which is always clear at that point,
+because after a carry the interval ends below the next multiple of 4096 until
+the next doubling. A shift counter starts at 12 - k(W), so it ends as
+m = 12 + s - k(W).
+
+The lanes finish one block a cycle at most, so one index unit serves them all.
+It takes low + 2^m - 1 as three addends compressed to two, adds them in 16-bit
+chunks for a carry in of 0 and of 1, and in the next cycle selects the chunks
+by their carries and takes k(W) bits from bit m. A block that waited in the
+queue is then held back by the cycles it did not wait, up to 3, so that every
+result leaves a fixed number of cycles after its ``block_valid``, in block
+order.
 
 ``nyk_dm_out`` stores each frame's 28 results and, at its fixed time, sends
 the packet: a gearbox joins the results' k(W) bits and then the raw bits read
@@ -137,25 +180,63 @@ Sizing
      - Reason
    * - TX_LANES x TX_INTERLEAVE
      - 10 x 4
-     - 28 blocks of N + 2 cycles per lane turn take about 364 cycles, 25%
-       inside the shortest frame (456 cycles)
+     - a block holds its slot for 4N = 512 cycles, so the 40 slots take the 28
+       blocks of a frame in 358 cycles, 21% inside the shortest frame (456
+       cycles)
    * - RX_LANES x RX_INTERLEAVE
-     - 14 x 2
-     - every block of a frame starts as it arrives; with bursts 200 cycles
-       apart the second frame's blocks wait at most about 60 cycles for a
-       slot, which the 480-cycle latency covers
+     - 20 x 3
+     - the loop needs three stages at 600 MHz, because the multiply of R by
+       the ratio alone takes most of a cycle; L x P >= 56 holds the blocks of
+       two frames 200 cycles apart at once, so no block waits for a slot
 
-The receive latency budget at Z = 256, for the second of two frames 200
-cycles apart: its last block arrives about 56 cycles after its first beat,
-waits up to about 60 cycles, takes about 2(N + 2) = 260 cycles and its carry
-resolution, and its packet then needs its last block's bits and 40 raw beats.
-The packet's last beat at t + 480 leaves about 80 cycles of margin.
+The planned 14 x 2 does not fit. Besides its two-stage loop, blocks that come
+every second cycle would all meet the same phase of a two-stage loop, so only
+14 of a frame's 28 blocks could start without waiting. At 20 x 3 blocks two
+cycles apart fall on the three phases in turn. In ``dm_unit_burst_z256``
+(frames of 28 blocks, one every second cycle, last beats 200 cycles apart) no
+block waited for a slot.
+
+Lane timing
+~~~~~~~~~~~
+
+The cycles below are fixed for every block. The matcher's are counted from the
+cycle in which the block starts in a lane, which is its handover cycle when the
+queue is empty and a slot is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+     - LIFT 256
+     - LIFT 32
+   * - matcher start
+     - ``match_valid``
+     - 4(N - 1) + 5
+     - 513
+     - 65
+   * - ``block_valid`` of the dematcher
+     - ``result_valid``
+     - 3(N - 1) + 9
+     - 390
+     - 54
+
+The receive latency budget at Z = 256: block 27 of a frame is complete on
+``s_info`` 40 cycles before the frame's last beat t, and with one cycle in the
+deframer its result is held from t + 351. The packet's first beat, which
+carries the weight-error flag of all 28 blocks, is at t + 387 for W >= 56, and
+the output unit needs that result by t + 386, which leaves 35 cycles (see
+`Receive`_ for every LIFT).
 
 Unit interfaces
 ---------------
 
 Every valid below is a single-cycle pulse with its data, and none has a ready
 unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
+The units take the parameter ``LIFT``, and the lanes also ``LANES`` and
+``INTERLEAVE`` (TX_LANES and TX_INTERLEAVE, or RX_LANES and RX_INTERLEAVE, of
+the top).
 
 .. list-table::
    :header-rows: 1
@@ -174,7 +255,11 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
      - nyk_dm_match
      - ``block_valid``, ``block_data`` (N, the block's first input bit at bit
        N-1, zeros below its k(W) bits), ``block_weight`` (7); ``block_ready``
-       from the matcher (a lane slot is free)
+       from the matcher (its queue has room)
+   * - nyk_dm_in
+     - nyk_dm_csr
+     - ``tx_underrun`` (a cycle with ``s_data_tready`` high and
+       ``s_data_tvalid`` low)
    * - nyk_dm_match
      - nyk_dm_frame
      - ``match_valid``, ``match_data`` (N, output bit i at bit i), in block
@@ -218,6 +303,24 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
      - units
      - ``tx_enable``, ``tx_weight``, ``rx_enable``, ``rx_weight``,
        ``rx_guard``
+
+The block handshake into the matcher is a transfer in the cycle in which
+``block_valid`` is high, and ``nyk_dm_in`` raises it only in a cycle in which
+``block_ready`` is high. ``raw_read_data`` is valid in the cycle after
+``raw_read_enable``, with ``raw_read_addr`` the beat of the frame and
+``raw_read_buffer`` its buffer.
+
+``nyk_dm_csr`` registers every event pulse once before the counters, as the
+codec's registers do, and sets an IRQ_STATUS bit at the end of the pulse's
+cycle. The pulses therefore come in the cycle that the Counters table of the
+interface specification names: ``rx_packet_*`` in the cycle of the packet's
+last beat and ``rx_framing_error`` in that of the beat that ends the frame.
+``rx_frame_begin`` and ``rx_begin_weight`` come in the cycle of the frame's
+first beat on ``s_info``, so STATUS.RX_W holds the W from the next cycle.
+``rx_busy`` is read as it is, so it must already be the level that
+STATUS.RX_BUSY shows in that cycle. The AXI4-Lite handshake sits in
+``nyk_dm_axil``, which holds the address and data until both have arrived and
+returns the response that the register decode gives.
 
 The checkers bound to the top (``dv/checkers/nyk_dm_checker.sv``) hold the
 concurrent assertions on every handshake, the weight of every matcher block,
