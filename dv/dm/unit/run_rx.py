@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build a receive unit's testbench, run its stimulus at each lifting size and check the trace."""
+"""Build a receive unit's testbench, or the receive chain's, run its stimulus at each lifting size and check the trace."""
 import argparse
 import fcntl
 import importlib
@@ -17,6 +17,10 @@ UNITS = {
     "deframe": (["rtl/nyk_ram_1r1w.v", "rtl/nyk_dm_deframe.v"], "deframe_case"),
     "out": (["rtl/nyk_ram_1r1w.v", "rtl/nyk_dm_size_table.v", "rtl/nyk_dm_out_pack.v",
              "rtl/nyk_dm_out.v"], "out_case"),
+    "rx": (["rtl/nyk_ram_1r1w.v", "rtl/nyk_dm_inverse_table.v", "rtl/nyk_dm_size_table.v",
+            "rtl/nyk_dm_normalize.v", "rtl/nyk_dm_issue.v", "rtl/nyk_dm_dematch_lane.v",
+            "rtl/nyk_dm_dematch_index.v", "rtl/nyk_dm_dematch.v", "rtl/nyk_dm_deframe.v",
+            "rtl/nyk_dm_out_pack.v", "rtl/nyk_dm_out.v"], "rx_case"),
 }
 COVERAGE = os.environ.get("NYK_COVERAGE")
 
