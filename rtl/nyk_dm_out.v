@@ -193,7 +193,7 @@ module nyk_dm_out #(
     grant_valid = 1'b0;
     grant_slot  = 1'b0;
     for (b = 1; b >= 0; b = b - 1) begin
-      if (waiting_reg[b] && age_reg[b] == start_reg[b]) begin
+      if (waiting_reg[b] && age_reg[b] >= start_reg[b]) begin
         start_valid = 1'b1;
         start_slot  = b[0];
       end
