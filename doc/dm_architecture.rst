@@ -119,9 +119,10 @@ and then the raw beats, and the raw beats are shifted up by r = 28k mod 64 over
 two stages, each filling its top with the carry of the beat before.
 
 The output unit needs the result of block j by cycle
-t + 473 - B + floor(jk/64), with B = ceil(D(W)/64), because that result's first
-word is read four cycles later, and the result of block 27 also by t + 480 - B,
-because the first beat carries the weight errors of all 28 blocks. Some frames
+t + 472 - B + floor(jk/64), with B = ceil(D(W)/64), because that result's first
+word is read five cycles later, and the result of block 27 also by t + 480 - B,
+because the first beat carries the weight errors of all 28 blocks. With one
+result a cycle at most, the second bound is the one that binds. Some frames
 of the unit bench (test ``dm_unit_out``) deliver every result exactly at these
 cycles. With beats in consecutive cycles and the dematcher's fixed latency of
 3(N - 1) + 9 cycles, the least margin over every W and block is:

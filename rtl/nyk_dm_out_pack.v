@@ -145,12 +145,39 @@ module nyk_dm_out_pack #(
     else if (merge_valid) acc_reg <= last_reg[2] ? {INFO_W{1'b0}} : acc_next;
   end
 
-  assign even_write_enable = merge_base[0] ? mid_full : low_full;
-  assign even_write_addr   = {merge_slot, merge_base[0] ? merge_half_next : merge_half};
-  assign even_write_data   = merge_base[0] ? word_mid : word_low;
-  assign odd_write_enable  = merge_base[0] ? low_full : mid_full;
-  assign odd_write_addr    = {merge_slot, merge_half};
-  assign odd_write_data    = merge_base[0] ? word_low : word_mid;
+  // STAGE 5: WRITE
+  // The writes are registered, so the merge does not also drive the
+  // decode of the word stores.
+  reg               even_enable_reg;
+  reg [INDEX_W-1:0] even_addr_reg;
+  reg [ INFO_W-1:0] even_data_reg;
+  reg               odd_enable_reg;
+  reg [INDEX_W-1:0] odd_addr_reg;
+  reg [ INFO_W-1:0] odd_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      even_enable_reg <= 1'b0;
+      odd_enable_reg  <= 1'b0;
+    end else begin
+      even_enable_reg <= merge_base[0] ? mid_full : low_full;
+      odd_enable_reg  <= merge_base[0] ? low_full : mid_full;
+    end
+  end
+
+  always @(posedge clk) begin
+    even_addr_reg <= {merge_slot, merge_base[0] ? merge_half_next : merge_half};
+    even_data_reg <= merge_base[0] ? word_mid : word_low;
+    odd_addr_reg  <= {merge_slot, merge_half};
+    odd_data_reg  <= merge_base[0] ? word_low : word_mid;
+  end
+
+  assign even_write_enable = even_enable_reg;
+  assign even_write_addr   = even_addr_reg;
+  assign even_write_data   = even_data_reg;
+  assign odd_write_enable  = odd_enable_reg;
+  assign odd_write_addr    = odd_addr_reg;
+  assign odd_write_data    = odd_data_reg;
 
   assign tail_valid        = merge_valid & last_reg[2];
   assign tail_slot         = merge_slot;

@@ -90,13 +90,13 @@ class Plan:
 
 
 def deadlines(shape, frame):
-    """Latest cycle for each result: its first word is read four cycles later,
+    """Latest cycle for each result: its first word is read five cycles later,
     and the weight errors are needed for the first beat's sideband."""
     t = frame["t"]
     beats = shape.packet_beats(frame["weight"])
     k = shape.size(frame["weight"])
     first_read = t + LATENCY - 3 - beats
-    limits = [first_read + (j * k) // 64 - 4 for j in range(BLOCKS)]
+    limits = [first_read + (j * k) // 64 - 5 for j in range(BLOCKS)]
     limits[-1] = min(limits[-1], t + LATENCY - beats)
     return limits
 
