@@ -121,8 +121,8 @@ two stages, each filling its top with the carry of the beat before.
 The output unit needs the result of block j by cycle
 t + 472 - B + floor(jk/64), with B = ceil(D(W)/64), because that result's first
 word is read five cycles later, and the result of block 27 also by t + 480 - B,
-because the first beat carries the weight errors of all 28 blocks. With one
-result a cycle at most, the second bound is the one that binds. Some frames
+because the first beat carries the weight errors of all 28 blocks. At
+LIFT = 256 the second bound is the one that binds. Some frames
 of the unit bench (test ``dm_unit_out``) deliver every result exactly at these
 cycles. With beats in consecutive cycles and the dematcher's fixed latency of
 3(N - 1) + 9 cycles, the least margin over every W and block is:
@@ -148,7 +148,7 @@ cycles. With beats in consecutive cycles and the dematcher's fixed latency of
      - W = 13 (B = 23), block 27
    * - 32
      - 54
-     - 395
+     - 394
      - W = 1 (B = 7), block 27
 
 The margin is the same for back-to-back frames and for two frames 200 cycles
