@@ -166,9 +166,11 @@ weight errors nor outlast its own results, which come after them.
 The receive side holds two frames. By the codec's release latencies, frames
 two apart leave the codec at least 656 cycles apart (two periods of 456 cycles
 less the largest step of the release latency, 256 cycles), so a buffer is
-always free when a frame begins. A packet whose start falls within the one
-being sent is dropped and its buffer freed, which cannot happen within the
-codec's release rule.
+always free when a frame begins. Packets never overlap, because two frames
+that end well are at least 24Z/64 beats apart and no packet is longer, but two
+packets can touch. The next packet can then start while the last items of the
+previous one are still in the gearbox, so every stage after the read takes its
+settings from the slot that travels with the item.
 
 Sizing
 ------

@@ -177,47 +177,33 @@ module nyk_dm_out #(
   end
 
   // SLOT STATE
-  reg send_active_reg;
-  reg send_slot_reg;
-  reg packet_free;
-  reg start_valid;
-  reg start_slot;
-  reg grant_valid;
-  reg grant_slot;
-  reg [1:0] free_request_reg;
-  wire start_taken = start_valid & ~send_active_reg;
+  // Packets never overlap: frames that end well are at least 24Z/64 beats
+  // apart, and no packet is longer. A packet can start in the cycle of the
+  // previous packet's last item.
+  reg  send_active_reg;
+  reg  send_slot_reg;
+  reg  start_valid;
+  reg  start_slot;
+  wire start_taken;
 
   always @(*) begin
     start_valid = 1'b0;
     start_slot  = 1'b0;
-    grant_valid = 1'b0;
-    grant_slot  = 1'b0;
     for (b = 1; b >= 0; b = b - 1) begin
       if (waiting_reg[b] && age_reg[b] >= start_reg[b]) begin
         start_valid = 1'b1;
         start_slot  = b[0];
-      end
-      if (free_request_reg[b] && !packet_free) begin
-        grant_valid = 1'b1;
-        grant_slot  = b[0];
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      waiting_reg      <= 2'b00;
-      free_request_reg <= 2'b00;
+      waiting_reg <= 2'b00;
     end else begin
       for (b = 0; b < 2; b = b + 1) begin
-        if (grant_valid && grant_slot == b[0]) free_request_reg[b] <= 1'b0;
         if (frame_valid && frame_buffer == b[0]) waiting_reg[b] <= 1'b1;
-        // A packet that would overlap the one being sent is dropped, which
-        // only frames closer than the codec's release rule can cause.
-        if (start_valid && start_slot == b[0]) begin
-          waiting_reg[b] <= 1'b0;
-          if (send_active_reg) free_request_reg[b] <= 1'b1;
-        end
+        if (start_taken && start_slot == b[0]) waiting_reg[b] <= 1'b0;
       end
     end
   end
@@ -318,24 +304,21 @@ module nyk_dm_out #(
   // SEQUENCER
   // One item a cycle: the packed words, then the raw beats shifted up by the
   // part word r = 28k mod 64, then one last beat with the carry when r > 0.
-  reg [COUNT_W-1:0] item_reg;
-  reg [COUNT_W-1:0] words_end_reg;
-  reg [COUNT_W-1:0] raw_stop_reg;
-  reg [COUNT_W-1:0] last_item_reg;
-  reg [5:0] remainder_reg;
-  reg [BEAT_W-1:0] raw_addr_reg;
-  reg send_shaped_reg;
-  reg send_change_reg;
-  reg send_uncorrectable_reg;
-  reg [RATE_W-1:0] send_rate_reg;
-  reg [VALID_W-1:0] last_valid_reg;
+  // The next packet can start while the last items of one are still in the
+  // gearbox, so every stage after the read takes its settings from the slot
+  // that travels with the item.
+  reg  [COUNT_W-1:0] item_reg;
+  reg  [COUNT_W-1:0] words_end_reg;
+  reg  [COUNT_W-1:0] raw_stop_reg;
+  reg  [COUNT_W-1:0] last_item_reg;
+  reg  [ BEAT_W-1:0] raw_addr_reg;
 
-  wire [5:0] start_remainder = product_reg[start_slot][5:0];
-  wire [VALID_W-1:0] start_last_valid = start_remainder == 6'd0 ? FULL_BEAT : {1'b0, start_remainder};
-  wire item_word = item_reg < words_end_reg;
-  wire item_raw = ~item_word & (item_reg < raw_stop_reg);
-  wire item_first_raw = item_raw & (item_reg == words_end_reg);
-  wire item_last = item_reg == last_item_reg;
+  wire               item_word = item_reg < words_end_reg;
+  wire               item_raw = ~item_word & (item_reg < raw_stop_reg);
+  wire               item_first_raw = item_raw & (item_reg == words_end_reg);
+  wire               item_last = item_reg == last_item_reg;
+
+  assign start_taken = start_valid & (~send_active_reg | item_last);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -351,17 +334,11 @@ module nyk_dm_out #(
 
   always @(posedge clk) begin
     if (start_taken) begin
-      item_reg <= {COUNT_W{1'b0}};
+      item_reg      <= {COUNT_W{1'b0}};
       words_end_reg <= {1'b0, product_reg[start_slot][PRODUCT_W-1:6]};
-      raw_stop_reg <= raw_end_reg[start_slot];
+      raw_stop_reg  <= raw_end_reg[start_slot];
       last_item_reg <= beats_reg[start_slot] - 1'b1;
-      remainder_reg <= start_remainder;
-      raw_addr_reg <= shaped_reg[start_slot] ? RAW_START : {BEAT_W{1'b0}};
-      send_shaped_reg <= shaped_reg[start_slot];
-      send_change_reg <= change_reg[start_slot];
-      send_uncorrectable_reg <= uncorrectable_reg[start_slot];
-      send_rate_reg <= rate_reg[start_slot];
-      last_valid_reg <= start_last_valid;
+      raw_addr_reg  <= shaped_reg[start_slot] ? RAW_START : {BEAT_W{1'b0}};
     end else if (send_active_reg) begin
       item_reg <= item_reg + 1'b1;
       if (item_raw) raw_addr_reg <= raw_addr_reg + 1'b1;
@@ -383,10 +360,12 @@ module nyk_dm_out #(
   reg [         2:0] line_raw_reg;
   reg [         2:0] line_first_reg;
   reg [         2:0] line_last_reg;
+  reg [         2:0] line_slot_reg;
   reg                line_odd_reg;
   reg [2*INFO_W-1:0] coarse_reg;
   reg [2*INFO_W-1:0] fine_reg;
   reg [  INFO_W-1:0] carry_reg;
+  reg [         2:0] fine_shift_reg;
 
   always @(posedge clk) begin
     if (rst) line_valid_reg <= 3'b000;
@@ -398,13 +377,14 @@ module nyk_dm_out #(
     line_raw_reg   <= {line_raw_reg[1:0], item_raw};
     line_first_reg <= {line_first_reg[1:0], item_first_raw};
     line_last_reg  <= {line_last_reg[1:0], item_last};
+    line_slot_reg  <= {line_slot_reg[1:0], send_slot_reg};
     line_odd_reg   <= item_reg[0];
   end
 
-  wire [INFO_W-1:0] line_data = line_word_reg[0] ? (line_odd_reg ? odd_read_data : even_read_data) :
+  wire [INFO_W-1:0] line_word = line_odd_reg ? odd_read_data : even_read_data;
+  wire [INFO_W-1:0] line_data = line_word_reg[0] ? line_word :
       line_raw_reg[0] ? raw_read_data : {INFO_W{1'b0}};
-  wire [5:0] line_shift = line_raw_reg[0] ? remainder_reg : 6'd0;
-  reg [2:0] fine_shift_reg;
+  wire [5:0] line_shift = line_raw_reg[0] ? product_reg[line_slot_reg[0]][5:0] : 6'd0;
 
   always @(posedge clk) begin
     coarse_reg     <= {{INFO_W{1'b0}}, line_data} << {line_shift[5:3], 3'd0};
@@ -412,7 +392,8 @@ module nyk_dm_out #(
     fine_reg       <= coarse_reg << fine_shift_reg;
   end
 
-  wire [INFO_W-1:0] first_carry = send_shaped_reg ? tail_reg[send_slot_reg] : {INFO_W{1'b0}};
+  wire beat_slot = line_slot_reg[2];
+  wire [INFO_W-1:0] first_carry = shaped_reg[beat_slot] ? tail_reg[beat_slot] : {INFO_W{1'b0}};
   wire [INFO_W-1:0] beat_carry = line_first_reg[2] ? first_carry : carry_reg;
   wire [INFO_W-1:0] beat_data = line_word_reg[2] ? fine_reg[INFO_W-1:0] :
       line_raw_reg[2] ? fine_reg[INFO_W-1:0] | beat_carry : carry_reg;
@@ -422,8 +403,6 @@ module nyk_dm_out #(
   always @(posedge clk) begin
     if (line_raw_reg[2]) carry_reg <= fine_reg[2*INFO_W-1:INFO_W];
   end
-
-  always @(*) packet_free = beat_last;
 
   // OUTPUT REGISTERS
   reg [INFO_W-1:0] tdata_reg;
@@ -439,11 +418,21 @@ module nyk_dm_out #(
   // The weight errors are read at each beat, and a result taken in the
   // cycle of the first beat's flags still counts, to give the frame's last
   // result as much time as the first beat allows.
-  wire [BLOCK_W-1:0] send_errors = errors_reg[send_slot_reg];
-  wire late_error = take_result & result_weight_error & ~head_aborted & (head == send_slot_reg);
-  wire send_error = (send_errors != {BLOCK_W{1'b0}}) | late_error;
-  wire send_bad = send_uncorrectable_reg | send_error | send_change_reg;
-  wire [VALID_W-1:0] beat_bits = line_last_reg[2] ? last_valid_reg : FULL_BEAT;
+  wire [BLOCK_W-1:0] beat_errors = errors_reg[beat_slot];
+  wire late_error = take_result & result_weight_error & ~head_aborted & (head == beat_slot);
+  wire beat_error = (beat_errors != {BLOCK_W{1'b0}}) | late_error;
+  wire beat_bad = uncorrectable_reg[beat_slot] | beat_error | change_reg[beat_slot];
+  wire [5:0] beat_remainder = product_reg[beat_slot][5:0];
+  wire [VALID_W-1:0] last_bits = beat_remainder == 6'd0 ? FULL_BEAT : {1'b0, beat_remainder};
+  wire [VALID_W-1:0] beat_bits = line_last_reg[2] ? last_bits : FULL_BEAT;
+  wire [USER_W-1:0] beat_user = {
+    beat_bits,
+    rate_reg[beat_slot],
+    beat_bad,
+    change_reg[beat_slot],
+    beat_error,
+    uncorrectable_reg[beat_slot]
+  };
 
   always @(posedge clk) begin
     if (rst) begin
@@ -458,17 +447,16 @@ module nyk_dm_out #(
       free_reg       <= 1'b0;
       free_index_reg <= 1'b0;
     end else begin
-      tvalid_reg <= beat_valid;
-      tlast_reg <= beat_last;
-      tdata_reg <= beat_valid ? beat_data : {INFO_W{1'b0}};
-      tuser_reg      <= beat_valid ? {beat_bits, send_rate_reg, send_bad, send_change_reg, send_error,
-          send_uncorrectable_reg} : {USER_W{1'b0}};
-      done_reg <= beat_last;
-      shaped_out_reg <= beat_last & send_shaped_reg;
-      bad_out_reg <= beat_last & send_bad;
-      errors_out_reg <= beat_last ? send_errors : {BLOCK_W{1'b0}};
-      free_reg <= beat_last | grant_valid;
-      free_index_reg <= beat_last ? send_slot_reg : grant_slot;
+      tvalid_reg     <= beat_valid;
+      tlast_reg      <= beat_last;
+      tdata_reg      <= beat_valid ? beat_data : {INFO_W{1'b0}};
+      tuser_reg      <= beat_valid ? beat_user : {USER_W{1'b0}};
+      done_reg       <= beat_last;
+      shaped_out_reg <= beat_last & shaped_reg[beat_slot];
+      bad_out_reg    <= beat_last & beat_bad;
+      errors_out_reg <= beat_last ? beat_errors : {BLOCK_W{1'b0}};
+      free_reg       <= beat_last;
+      free_index_reg <= beat_slot;
     end
   end
 

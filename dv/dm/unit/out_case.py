@@ -132,6 +132,9 @@ def plan_frames(lift, seed):
     weights = list(range(shape.n // 2 + 1))
     rng.shuffle(weights)
     weights += [0, 1, shape.n // 2] + [rng.randint(0, shape.n // 2) for _ in range(6)]
+    # Two unshaped frames back to back with no gap, so that their packets touch
+    weights += [0, 0]
+    touching = len(weights) - 1
     for c in range(3):
         plan.put(c, rst=1)
     free_at = [-1, -1]
@@ -147,6 +150,8 @@ def plan_frames(lift, seed):
         if last_gap == 200 and gap == 200:
             gap = 456
         t = max(t_history[-1] + gap, t_history[-2] + 656, shape.beats + 10)
+        if index == touching:
+            t = t_history[-1] + shape.beats
         t0 = t - (shape.beats - 1)
         while min(free_at) >= t0:
             t0 = min(free_at) + 1
@@ -157,7 +162,7 @@ def plan_frames(lift, seed):
         last_gap = t - t_history[-1]
         t_history = [t_history[-1], t]
         buffer = 0 if free_at[0] < t0 else 1
-        kind = "abort" if rng.random() < 0.15 else "good"
+        kind = "abort" if rng.random() < 0.15 and index < touching - 1 else "good"
         frame = {
             "index": index, "t": t, "t0": t0, "buffer": buffer, "weight": weight, "kind": kind,
             "beats": [rng.getrandbits(64) for _ in range(shape.beats)],
