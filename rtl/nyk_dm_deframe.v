@@ -1,4 +1,4 @@
-// Receive deframer: frames from the codec into two frame buffers, blocks to the dematcher.
+// Receive deframer that stores the codec's frames and hands their blocks to the dematcher.
 `include "nyk_defs.vh"
 
 module nyk_dm_deframe #(

@@ -1,4 +1,4 @@
-// Receive output: holds each frame's results and sends its packet at the fixed time.
+// Receive output unit that holds each frame's results and sends its packet at the fixed time.
 `include "nyk_defs.vh"
 
 module nyk_dm_out #(

@@ -1,4 +1,4 @@
-// Receive packer: joins the dematcher results of a frame into 64-bit words.
+// Packer that joins the dematcher results of a frame into 64-bit words.
 `include "nyk_defs.vh"
 
 module nyk_dm_out_pack #(

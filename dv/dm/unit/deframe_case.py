@@ -1,4 +1,3 @@
-"""Deframer stimulus and its expected outputs, from the receive rules of the specification."""
 import random
 
 TRACE_FIELDS = ("block_valid", "block_data", "block_weight", "store_valid", "store_buffer",

@@ -1,4 +1,3 @@
-"""Output unit stimulus and its expected packets, from the packet rules of the specification."""
 import os
 import random
 import re

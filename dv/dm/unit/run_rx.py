@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Build a receive unit's testbench, or the receive chain's, run its stimulus at each lifting size and check the trace."""
 import argparse
 import fcntl
 import importlib

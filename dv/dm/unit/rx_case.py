@@ -1,4 +1,3 @@
-"""Receive chain stimulus: matched frames from the model, packets expected at the fixed latency."""
 import random
 
 import numpy as np
@@ -58,7 +57,6 @@ def build(lift, seed):
         words = model.bits_to_beats(info)
         user = rng.getrandbits(9)
         length = rng.randint(beats // 3, beats - 1) if early else beats
-        start = len(cycles)
         for beat in range(length):
             cycles.append(dict(settings, rst=0, valid=1, last=int(beat == length - 1), user=user,
                                data=words[beat]))
@@ -92,7 +90,6 @@ def build(lift, seed):
                                                   tuser=sideband | valid_bits << 8)
         expected.setdefault(last, {}).update(done=1, shaped=int(weight > 0), bad=bad,
                                              errors=weight_errors)
-        assert start >= 0
     idle(LATENCY + 20)
     return cycles, expected, stats
 

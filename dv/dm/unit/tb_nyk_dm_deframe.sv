@@ -1,4 +1,3 @@
-// Drives the deframer from a stimulus file and writes its outputs, one line a cycle.
 module tb_nyk_dm_deframe;
 
   parameter LIFT = 256;

@@ -1,4 +1,3 @@
-// Drives the output unit from a stimulus file and writes its outputs, one line a cycle.
 module tb_nyk_dm_out;
 
   parameter LIFT = 256;

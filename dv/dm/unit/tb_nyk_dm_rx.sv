@@ -1,4 +1,3 @@
-// Drives the receive chain (deframer, dematcher, output) from a stimulus file and writes its outputs.
 module tb_nyk_dm_rx;
 
   parameter LIFT = 256;
