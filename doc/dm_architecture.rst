@@ -118,18 +118,59 @@ than 64 bits can complete two words at once. The part word left after block
 and then the raw beats, and the raw beats are shifted up by r = 28k mod 64 over
 two stages, each filling its top with the carry of the beat before.
 
-Every shaped frame that the deframer stores is announced with ``store_valid``,
-so the output unit knows the slot and k(W) of each result before it arrives.
-A frame that ends in a framing error can already have blocks in the
-dematcher. The deframer reports their number with ``abort_valid``, and the
-output unit drops that many results before it frees the buffer.
+The output unit needs the result of block j by cycle
+t + 472 - B + floor(jk/64), with B = ceil(D(W)/64), because that result's first
+word is read five cycles later, and the result of block 27 also by t + 480 - B,
+because the first beat carries the weight errors of all 28 blocks. At
+LIFT = 256 the second bound is the one that binds. Some frames
+of the unit bench (test ``dm_unit_out``) deliver every result exactly at these
+cycles. With beats in consecutive cycles and the dematcher's fixed latency of
+3(N - 1) + 9 cycles, the least margin over every W and block is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - LIFT
+     - Dematcher latency
+     - Least margin
+     - Where
+   * - 256
+     - 390
+     - 35
+     - W = 56 (B = 94), block 27
+   * - 128
+     - 198
+     - 254
+     - W = 29 (B = 47), block 27
+   * - 64
+     - 102
+     - 349
+     - W = 13 (B = 23), block 27
+   * - 32
+     - 54
+     - 394
+     - W = 1 (B = 7), block 27
+
+The margin is the same for back-to-back frames and for two frames 200 cycles
+apart, because the latency of the dematcher does not depend on the spacing.
+
+Every frame that the deframer stores is announced with ``store_valid``, and
+the output unit keeps a queue of up to four result groups, one per shaped
+frame, so it knows the slot and k(W) of each result before it arrives. A frame
+that ends in a framing error can already have blocks in the dematcher. The
+deframer frees its buffer at that beat and reports the number of blocks with
+``abort_valid``, and the output unit drops that many results. Such results can
+arrive after the next frame has taken the buffer, and they neither write its
+weight errors nor outlast its own results, which come after them.
 
 The receive side holds two frames. By the codec's release latencies, frames
 two apart leave the codec at least 656 cycles apart (two periods of 456 cycles
 less the largest step of the release latency, 256 cycles), so a buffer is
-always free when a frame begins. A frame that still finds both buffers held is
-discarded as a framing error, and a packet whose start falls within the one
-being sent is dropped. Neither can happen within the codec's release rule.
+always free when a frame begins. Packets never overlap, because two frames
+that end well are at least 24Z/64 beats apart and no packet is longer, but two
+packets can touch. The next packet can then start while the last items of the
+previous one are still in the gearbox, so every stage after the read takes its
+settings from the slot that travels with the item.
 
 Sizing
 ------
@@ -141,10 +182,13 @@ Sizing
      - Value
      - Reason
    * - TX_LANES x TX_INTERLEAVE
-     - 10 x 4
-     - a block holds its slot for 4N = 512 cycles, so the 40 slots take the 28
-       blocks of a frame in 358 cycles, 21% inside the shortest frame (456
-       cycles)
+     - 12 x 4
+     - a block holds its slot for 4N = 512 cycles, so the 48 slots take the 28
+       blocks of a frame in 299 cycles, 34% inside the shortest frame (456
+       cycles). With 10 lanes (358 cycles) the loopback tests at Z = 256 and
+       W >= 1 (``dm_loop_w1_z256`` and others) saw a fill frame after the
+       first data frame of a codec at 6/7, because the second frame after an
+       idle matcher waits for the first frame's slots.
    * - RX_LANES x RX_INTERLEAVE
      - 20 x 3
      - the loop needs three stages at 600 MHz, because the multiply of R by
@@ -187,8 +231,9 @@ queue is empty and a slot is free.
 The receive latency budget at Z = 256: block 27 of a frame is complete on
 ``s_info`` 40 cycles before the frame's last beat t, and with one cycle in the
 deframer its result is held from t + 351. The packet's first beat, which
-carries the weight-error flag of all 28 blocks, is at t + 387 for W >= 56, so
-the output unit has 36 cycles between the last result and the packet.
+carries the weight-error flag of all 28 blocks, is at t + 387 for W >= 56, and
+the output unit needs that result by t + 386, which leaves 35 cycles (see
+`Receive`_ for every LIFT).
 
 Unit interfaces
 ---------------
@@ -251,7 +296,7 @@ the top).
    * - nyk_dm_out
      - nyk_dm_deframe
      - ``buffer_free`` with ``buffer_index`` in the cycle of a packet's last
-       beat, or after the last result of a frame with a framing error
+       beat
    * - nyk_dm_out
      - nyk_dm_csr
      - ``rx_packet_done``, ``rx_packet_shaped``, ``rx_packet_bad``,

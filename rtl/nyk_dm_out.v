@@ -1,4 +1,4 @@
-// Receive output: holds each frame's results and sends its packet at the fixed time.
+// Receive output unit that holds each frame's results and sends its packet at the fixed time.
 `include "nyk_defs.vh"
 
 module nyk_dm_out #(
@@ -61,6 +61,8 @@ module nyk_dm_out #(
   localparam PRODUCT_W = SIZE_W + 5;  // 28 k
   localparam COUNT_W = 7;  // beats and items of a packet, up to 96
   localparam AGE_W = 9;
+  localparam GROUPS = 4;  // result groups in flight, two held frames and two aborted
+  localparam GROUP_W = 2;
   // Items leave the sequencer four cycles before their beat is on the port,
   // and the sequencer starts one cycle after the age matches.
   localparam START_LEAD = `NYK_DM_RX_LATENCY - 4;
@@ -85,9 +87,6 @@ module nyk_dm_out #(
   );
 
   reg [   SIZE_W-1:0] size_reg          [0:1];
-  reg [          1:0] grouped_reg;
-  reg [          1:0] aborted_reg;
-  reg [  BLOCK_W-1:0] expected_reg      [0:1];
   reg [  BLOCK_W-1:0] errors_reg        [0:1];
   reg [          1:0] waiting_reg;
   reg [    AGE_W-1:0] age_reg           [0:1];
@@ -113,125 +112,113 @@ module nyk_dm_out #(
   end
 
   // RESULT GROUPS
-  // The results of the shaped frames arrive in frame order. The order queue
-  // names the slot of each such frame, oldest first.
-  reg [1:0] order_reg;
-  reg [1:0] order_count_reg;
+  // The results of the shaped frames arrive in frame order, and each such
+  // frame has a group here, oldest first. A frame with a framing error gives
+  // its buffer back at once, so its group can outlive it and more groups
+  // than buffers can be in flight. Only the newest group can still be open,
+  // because frames on s_info do not overlap.
+  reg [GROUP_W-1:0] group_head_reg;
+  reg [GROUP_W:0] group_count_reg;
+  reg [GROUPS-1:0] group_slot_reg;
+  reg [GROUPS-1:0] group_open_reg;
+  reg [GROUPS-1:0] group_aborted_reg;
+  reg [SIZE_W-1:0] group_size_reg[0:GROUPS-1];
+  reg [BLOCK_W-1:0] group_expected_reg[0:GROUPS-1];
   reg [BLOCK_W-1:0] consumed_reg;
-  reg [1:0] free_request_reg;
 
-  wire head = order_reg[0];
-  wire head_valid = order_count_reg != 2'd0;
-  wire [BLOCK_W-1:0] head_expected = aborted_reg[head] ? expected_reg[head] : FULL_BLOCKS;
+  wire [GROUP_W-1:0] group_tail = group_head_reg + group_count_reg[GROUP_W-1:0];
+  wire [GROUP_W-1:0] group_newest = group_tail - 1'b1;
+  wire head_valid = group_count_reg != {(GROUP_W + 1) {1'b0}};
+  wire head = group_slot_reg[group_head_reg];
+  wire head_aborted = group_aborted_reg[group_head_reg];
+  wire [  BLOCK_W-1:0] head_expected = head_aborted ? group_expected_reg[group_head_reg] :
+      FULL_BLOCKS;
   wire [BLOCK_W-1:0] consumed_next = consumed_reg + 1'b1;
   wire take_result = result_valid & head_valid;
   wire result_last = consumed_next == head_expected;
-  wire               head_empty = ~result_valid & head_valid & aborted_reg[head] &
-      (consumed_reg == head_expected);
+  wire head_empty = ~result_valid & head_valid & head_aborted & (consumed_reg == head_expected);
   wire pop = (take_result & result_last) | head_empty;
-  wire push = store_valid & (store_weight != {WEIGHT_W{1'b0}});
+  wire push = store_valid & (store_weight != {WEIGHT_W{1'b0}}) & ~group_count_reg[GROUP_W];
+  // A frame that ends at its first beat is stored and aborted in one cycle
+  wire [GROUP_W-1:0] abort_entry = push ? group_tail : group_newest;
+  wire abort_open = push ? store_buffer == abort_buffer :
+      head_valid & group_open_reg[group_newest] & (group_slot_reg[group_newest] == abort_buffer);
 
   always @(posedge clk) begin
     if (rst) begin
-      order_reg       <= 2'b00;
-      order_count_reg <= 2'd0;
-      consumed_reg    <= {BLOCK_W{1'b0}};
+      group_head_reg    <= {GROUP_W{1'b0}};
+      group_count_reg   <= {(GROUP_W + 1) {1'b0}};
+      group_open_reg    <= {GROUPS{1'b0}};
+      group_aborted_reg <= {GROUPS{1'b0}};
+      consumed_reg      <= {BLOCK_W{1'b0}};
     end else begin
       if (pop) consumed_reg <= {BLOCK_W{1'b0}};
       else if (take_result) consumed_reg <= consumed_next;
-      case ({
-        push, pop
-      })
-        2'b10: begin
-          order_reg[order_count_reg[0]] <= store_buffer;
-          order_count_reg <= order_count_reg + 1'b1;
-        end
-        2'b01: begin
-          order_reg[0]    <= order_reg[1];
-          order_count_reg <= order_count_reg - 1'b1;
-        end
-        2'b11: begin
-          if (order_count_reg == 2'd2) begin
-            order_reg[0] <= order_reg[1];
-            order_reg[1] <= store_buffer;
-          end else begin
-            order_reg[0] <= store_buffer;
-          end
-        end
-        default: ;
-      endcase
+      if (pop) group_head_reg <= group_head_reg + 1'b1;
+      group_count_reg <= group_count_reg + push - pop;
+      if (push) begin
+        group_open_reg[group_tail]    <= 1'b1;
+        group_aborted_reg[group_tail] <= 1'b0;
+      end
+      if (frame_valid && head_valid) group_open_reg[group_newest] <= 1'b0;
+      if (abort_valid && abort_open) begin
+        group_open_reg[abort_entry]    <= 1'b0;
+        group_aborted_reg[abort_entry] <= 1'b1;
+      end
     end
   end
 
+  always @(posedge clk) begin
+    if (push) begin
+      group_slot_reg[group_tail] <= store_buffer;
+      group_size_reg[group_tail] <= store_size;
+    end
+    if (abort_valid) group_expected_reg[abort_entry] <= abort_blocks;
+  end
+
   // SLOT STATE
+  // Packets never overlap: frames that end well are at least 24Z/64 beats
+  // apart, and no packet is longer. A packet can start in the cycle of the
+  // previous packet's last item.
   reg  send_active_reg;
   reg  send_slot_reg;
-  reg  packet_free;
   reg  start_valid;
   reg  start_slot;
-  reg  grant_valid;
-  reg  grant_slot;
-  wire start_taken = start_valid & ~send_active_reg;
+  wire start_taken;
 
   always @(*) begin
     start_valid = 1'b0;
     start_slot  = 1'b0;
-    grant_valid = 1'b0;
-    grant_slot  = 1'b0;
     for (b = 1; b >= 0; b = b - 1) begin
-      if (waiting_reg[b] && age_reg[b] == start_reg[b]) begin
+      if (waiting_reg[b] && age_reg[b] >= start_reg[b]) begin
         start_valid = 1'b1;
         start_slot  = b[0];
-      end
-      if (free_request_reg[b] && !packet_free) begin
-        grant_valid = 1'b1;
-        grant_slot  = b[0];
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      grouped_reg      <= 2'b00;
-      aborted_reg      <= 2'b00;
-      waiting_reg      <= 2'b00;
-      free_request_reg <= 2'b00;
+      waiting_reg <= 2'b00;
     end else begin
       for (b = 0; b < 2; b = b + 1) begin
-        if (grant_valid && grant_slot == b[0]) free_request_reg[b] <= 1'b0;
-        if (pop && head == b[0]) begin
-          grouped_reg[b] <= 1'b0;
-          if (aborted_reg[b]) free_request_reg[b] <= 1'b1;
-        end
-        if (abort_valid && abort_buffer == b[0]) begin
-          if (grouped_reg[b]) aborted_reg[b] <= 1'b1;
-          else free_request_reg[b] <= 1'b1;
-        end
-        if (store_valid && store_buffer == b[0]) begin
-          grouped_reg[b] <= push;
-          aborted_reg[b] <= 1'b0;
-        end
         if (frame_valid && frame_buffer == b[0]) waiting_reg[b] <= 1'b1;
-        // A packet that would overlap the one being sent is dropped, which
-        // only frames closer than the codec's release rule can cause.
-        if (start_valid && start_slot == b[0]) begin
-          waiting_reg[b] <= 1'b0;
-          if (send_active_reg) free_request_reg[b] <= 1'b1;
-        end
+        if (start_taken && start_slot == b[0]) waiting_reg[b] <= 1'b0;
       end
     end
   end
 
+  // Results of a group already aborted can arrive after its buffer has been
+  // given to the next frame, and are not counted there.
   always @(posedge clk) begin
     for (b = 0; b < 2; b = b + 1) begin
       if (store_valid && store_buffer == b[0]) begin
         size_reg[b]   <= store_size;
         errors_reg[b] <= {BLOCK_W{1'b0}};
-        shaped_reg[b] <= push;
-      end else if (take_result && result_weight_error && head == b[0]) begin
+        shaped_reg[b] <= store_weight != {WEIGHT_W{1'b0}};
+      end else if (take_result && result_weight_error && !head_aborted && head == b[0]) begin
         errors_reg[b] <= errors_reg[b] + 1'b1;
       end
-      if (abort_valid && abort_buffer == b[0]) expected_reg[b] <= abort_blocks;
       if (frame_valid && frame_buffer == b[0]) begin
         shaped_reg[b]        <= frame_weight != {WEIGHT_W{1'b0}};
         change_reg[b]        <= frame_change;
@@ -267,9 +254,10 @@ module nyk_dm_out #(
       .rst              (rst),
       .result_valid     (take_result),
       .result_data      (result_data),
-      .result_size      (size_reg[head]),
+      .result_size      (group_size_reg[group_head_reg]),
       .result_slot      (head),
       .result_last      (result_last),
+      .group_clear      (head_empty),
       .even_write_enable(even_write_enable),
       .even_write_addr  (even_write_addr),
       .even_write_data  (even_write_data),
@@ -316,23 +304,21 @@ module nyk_dm_out #(
   // SEQUENCER
   // One item a cycle: the packed words, then the raw beats shifted up by the
   // part word r = 28k mod 64, then one last beat with the carry when r > 0.
+  // The next packet can start while the last items of one are still in the
+  // gearbox, so every stage after the read takes its settings from the slot
+  // that travels with the item.
   reg  [COUNT_W-1:0] item_reg;
   reg  [COUNT_W-1:0] words_end_reg;
   reg  [COUNT_W-1:0] raw_stop_reg;
   reg  [COUNT_W-1:0] last_item_reg;
-  reg  [        5:0] remainder_reg;
   reg  [ BEAT_W-1:0] raw_addr_reg;
-  reg                send_shaped_reg;
-  reg                send_change_reg;
-  reg                send_uncorrectable_reg;
-  reg  [ RATE_W-1:0] send_rate_reg;
-  reg  [BLOCK_W-1:0] send_errors_reg;
-  reg  [VALID_W-1:0] last_valid_reg;
 
   wire               item_word = item_reg < words_end_reg;
   wire               item_raw = ~item_word & (item_reg < raw_stop_reg);
   wire               item_first_raw = item_raw & (item_reg == words_end_reg);
   wire               item_last = item_reg == last_item_reg;
+
+  assign start_taken = start_valid & (~send_active_reg | item_last);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -348,19 +334,11 @@ module nyk_dm_out #(
 
   always @(posedge clk) begin
     if (start_taken) begin
-      item_reg <= {COUNT_W{1'b0}};
+      item_reg      <= {COUNT_W{1'b0}};
       words_end_reg <= {1'b0, product_reg[start_slot][PRODUCT_W-1:6]};
-      raw_stop_reg <= raw_end_reg[start_slot];
+      raw_stop_reg  <= raw_end_reg[start_slot];
       last_item_reg <= beats_reg[start_slot] - 1'b1;
-      remainder_reg <= product_reg[start_slot][5:0];
-      raw_addr_reg <= shaped_reg[start_slot] ? RAW_START : {BEAT_W{1'b0}};
-      send_shaped_reg <= shaped_reg[start_slot];
-      send_change_reg <= change_reg[start_slot];
-      send_uncorrectable_reg <= uncorrectable_reg[start_slot];
-      send_rate_reg <= rate_reg[start_slot];
-      send_errors_reg <= errors_reg[start_slot];
-      last_valid_reg         <= product_reg[start_slot][5:0] == 6'd0 ? FULL_BEAT :
-          {1'b0, product_reg[start_slot][5:0]};
+      raw_addr_reg  <= shaped_reg[start_slot] ? RAW_START : {BEAT_W{1'b0}};
     end else if (send_active_reg) begin
       item_reg <= item_reg + 1'b1;
       if (item_raw) raw_addr_reg <= raw_addr_reg + 1'b1;
@@ -382,10 +360,12 @@ module nyk_dm_out #(
   reg [         2:0] line_raw_reg;
   reg [         2:0] line_first_reg;
   reg [         2:0] line_last_reg;
+  reg [         2:0] line_slot_reg;
   reg                line_odd_reg;
   reg [2*INFO_W-1:0] coarse_reg;
   reg [2*INFO_W-1:0] fine_reg;
   reg [  INFO_W-1:0] carry_reg;
+  reg [         2:0] fine_shift_reg;
 
   always @(posedge clk) begin
     if (rst) line_valid_reg <= 3'b000;
@@ -397,13 +377,14 @@ module nyk_dm_out #(
     line_raw_reg   <= {line_raw_reg[1:0], item_raw};
     line_first_reg <= {line_first_reg[1:0], item_first_raw};
     line_last_reg  <= {line_last_reg[1:0], item_last};
+    line_slot_reg  <= {line_slot_reg[1:0], send_slot_reg};
     line_odd_reg   <= item_reg[0];
   end
 
-  wire [INFO_W-1:0] line_data = line_word_reg[0] ? (line_odd_reg ? odd_read_data : even_read_data) :
+  wire [INFO_W-1:0] line_word = line_odd_reg ? odd_read_data : even_read_data;
+  wire [INFO_W-1:0] line_data = line_word_reg[0] ? line_word :
       line_raw_reg[0] ? raw_read_data : {INFO_W{1'b0}};
-  wire [5:0] line_shift = line_raw_reg[0] ? remainder_reg : 6'd0;
-  reg [2:0] fine_shift_reg;
+  wire [5:0] line_shift = line_raw_reg[0] ? product_reg[line_slot_reg[0]][5:0] : 6'd0;
 
   always @(posedge clk) begin
     coarse_reg     <= {{INFO_W{1'b0}}, line_data} << {line_shift[5:3], 3'd0};
@@ -411,7 +392,8 @@ module nyk_dm_out #(
     fine_reg       <= coarse_reg << fine_shift_reg;
   end
 
-  wire [INFO_W-1:0] first_carry = send_shaped_reg ? tail_reg[send_slot_reg] : {INFO_W{1'b0}};
+  wire beat_slot = line_slot_reg[2];
+  wire [INFO_W-1:0] first_carry = shaped_reg[beat_slot] ? tail_reg[beat_slot] : {INFO_W{1'b0}};
   wire [INFO_W-1:0] beat_carry = line_first_reg[2] ? first_carry : carry_reg;
   wire [INFO_W-1:0] beat_data = line_word_reg[2] ? fine_reg[INFO_W-1:0] :
       line_raw_reg[2] ? fine_reg[INFO_W-1:0] | beat_carry : carry_reg;
@@ -422,22 +404,35 @@ module nyk_dm_out #(
     if (line_raw_reg[2]) carry_reg <= fine_reg[2*INFO_W-1:INFO_W];
   end
 
-  always @(*) packet_free = beat_last;
-
   // OUTPUT REGISTERS
-  reg  [ INFO_W-1:0] tdata_reg;
-  reg                tvalid_reg;
-  reg                tlast_reg;
-  reg  [ USER_W-1:0] tuser_reg;
-  reg                done_reg;
-  reg                shaped_out_reg;
-  reg                bad_out_reg;
-  reg  [BLOCK_W-1:0] errors_out_reg;
-  reg                free_reg;
-  reg                free_index_reg;
-  wire               send_error = send_errors_reg != {BLOCK_W{1'b0}};
-  wire               send_bad = send_uncorrectable_reg | send_error | send_change_reg;
-  wire [VALID_W-1:0] beat_bits = line_last_reg[2] ? last_valid_reg : FULL_BEAT;
+  reg [INFO_W-1:0] tdata_reg;
+  reg tvalid_reg;
+  reg tlast_reg;
+  reg [USER_W-1:0] tuser_reg;
+  reg done_reg;
+  reg shaped_out_reg;
+  reg bad_out_reg;
+  reg [BLOCK_W-1:0] errors_out_reg;
+  reg free_reg;
+  reg free_index_reg;
+  // The weight errors are read at each beat, and a result taken in the
+  // cycle of the first beat's flags still counts, to give the frame's last
+  // result as much time as the first beat allows.
+  wire [BLOCK_W-1:0] beat_errors = errors_reg[beat_slot];
+  wire late_error = take_result & result_weight_error & ~head_aborted & (head == beat_slot);
+  wire beat_error = (beat_errors != {BLOCK_W{1'b0}}) | late_error;
+  wire beat_bad = uncorrectable_reg[beat_slot] | beat_error | change_reg[beat_slot];
+  wire [5:0] beat_remainder = product_reg[beat_slot][5:0];
+  wire [VALID_W-1:0] last_bits = beat_remainder == 6'd0 ? FULL_BEAT : {1'b0, beat_remainder};
+  wire [VALID_W-1:0] beat_bits = line_last_reg[2] ? last_bits : FULL_BEAT;
+  wire [USER_W-1:0] beat_user = {
+    beat_bits,
+    rate_reg[beat_slot],
+    beat_bad,
+    change_reg[beat_slot],
+    beat_error,
+    uncorrectable_reg[beat_slot]
+  };
 
   always @(posedge clk) begin
     if (rst) begin
@@ -452,24 +447,24 @@ module nyk_dm_out #(
       free_reg       <= 1'b0;
       free_index_reg <= 1'b0;
     end else begin
-      tvalid_reg <= beat_valid;
-      tlast_reg <= beat_last;
-      tdata_reg <= beat_valid ? beat_data : {INFO_W{1'b0}};
-      tuser_reg      <= beat_valid ? {beat_bits, send_rate_reg, send_bad, send_change_reg, send_error,
-          send_uncorrectable_reg} : {USER_W{1'b0}};
-      done_reg <= beat_last;
-      shaped_out_reg <= beat_last & send_shaped_reg;
-      bad_out_reg <= beat_last & send_bad;
-      errors_out_reg <= beat_last ? send_errors_reg : {BLOCK_W{1'b0}};
-      free_reg <= beat_last | grant_valid;
-      free_index_reg <= beat_last ? send_slot_reg : grant_slot;
+      tvalid_reg     <= beat_valid;
+      tlast_reg      <= beat_last;
+      tdata_reg      <= beat_valid ? beat_data : {INFO_W{1'b0}};
+      tuser_reg      <= beat_valid ? beat_user : {USER_W{1'b0}};
+      done_reg       <= beat_last;
+      shaped_out_reg <= beat_last & shaped_reg[beat_slot];
+      bad_out_reg    <= beat_last & beat_bad;
+      errors_out_reg <= beat_last ? beat_errors : {BLOCK_W{1'b0}};
+      free_reg       <= beat_last;
+      free_index_reg <= beat_slot;
     end
   end
 
-  assign m_data_tdata            = tdata_reg;
-  assign m_data_tvalid           = tvalid_reg;
-  assign m_data_tlast            = tlast_reg;
-  assign m_data_tuser            = tuser_reg;
+  // The stream is held low in the first cycle of a reset too
+  assign m_data_tdata            = tdata_reg & {INFO_W{~rst}};
+  assign m_data_tvalid           = tvalid_reg & ~rst;
+  assign m_data_tlast            = tlast_reg & ~rst;
+  assign m_data_tuser            = tuser_reg & {USER_W{~rst}};
   assign rx_packet_done          = done_reg;
   assign rx_packet_shaped        = shaped_out_reg;
   assign rx_packet_bad           = bad_out_reg;
