@@ -346,6 +346,13 @@ says so, that every lane took a block. In the loop cases the dematcher takes
 the matcher's blocks as they leave and must return the matcher's input. The
 cases are registered in ``dv/tests/suite.d/dm_unit.txt`` at LIFT 32 and 256.
 
+The testbench builds in the checkers bound to the lanes
+(``dv/checkers/nyk_dm_lanes_checkers.f``). They assert that the dematcher's
+queue takes every block and no block waits more than 3 cycles for a slot,
+that each unit starts at most one block a cycle and only in a free slot, that
+a carry out of a lane's bottom register never meets a set carry bit, and both
+fixed latencies.
+
 .. list-table::
    :header-rows: 1
 
