@@ -173,7 +173,7 @@ module nyk_dm_deframe #(
     end
   end
 
-  assign rx_busy = busy_reg | (|pending_reg);
+  assign rx_busy = (busy_reg | (|pending_reg)) & ~rst;
 
   nyk_ram_1r1w #(
       .WIDTH (INFO_W),
@@ -216,7 +216,7 @@ module nyk_dm_deframe #(
       end
 
       assign blocks_done  = blocks_before + {{(BLOCK_W - 1) {1'b0}}, block_complete};
-      assign block_valid  = valid_reg;
+      assign block_valid  = valid_reg & ~rst;
       assign block_data   = data_reg;
       assign block_weight = weight_out_reg;
     end else if (N == INFO_W) begin : g_one_beat
@@ -237,7 +237,7 @@ module nyk_dm_deframe #(
       end
 
       assign blocks_done  = blocks_before + {{(BLOCK_W - 1) {1'b0}}, block_beat};
-      assign block_valid  = valid_reg;
+      assign block_valid  = valid_reg & ~rst;
       assign block_data   = data_reg;
       assign block_weight = weight_out_reg;
     end else begin : g_queue
@@ -297,7 +297,7 @@ module nyk_dm_deframe #(
       end
 
       assign blocks_done  = blocks_before + (block_beat ? BLOCKS_PER_BEAT : {BLOCK_W{1'b0}});
-      assign block_valid  = valid_reg;
+      assign block_valid  = valid_reg & ~rst;
       assign block_data   = data_reg;
       assign block_weight = weight_out_reg;
     end
@@ -346,13 +346,14 @@ module nyk_dm_deframe #(
     frame_buffer_reg        <= buffer_reg;
   end
 
-  assign store_valid         = store_valid_reg;
+  // The valids are held low in the first cycle of a reset too
+  assign store_valid         = store_valid_reg & ~rst;
   assign store_buffer        = store_buffer_reg;
   assign store_weight        = store_weight_reg;
-  assign abort_valid         = abort_valid_reg;
+  assign abort_valid         = abort_valid_reg & ~rst;
   assign abort_buffer        = abort_buffer_reg;
   assign abort_blocks        = abort_blocks_reg;
-  assign frame_valid         = frame_valid_reg;
+  assign frame_valid         = frame_valid_reg & ~rst;
   assign frame_weight        = frame_weight_reg;
   assign frame_change        = frame_change_reg;
   assign frame_uncorrectable = frame_uncorrectable_reg;

@@ -460,16 +460,16 @@ module nyk_dm_out #(
     end
   end
 
-  // The stream is held low in the first cycle of a reset too
+  // The stream and the pulses are held low in the first cycle of a reset too
   assign m_data_tdata            = tdata_reg & {INFO_W{~rst}};
   assign m_data_tvalid           = tvalid_reg & ~rst;
   assign m_data_tlast            = tlast_reg & ~rst;
   assign m_data_tuser            = tuser_reg & {USER_W{~rst}};
-  assign rx_packet_done          = done_reg;
-  assign rx_packet_shaped        = shaped_out_reg;
-  assign rx_packet_bad           = bad_out_reg;
-  assign rx_packet_weight_errors = errors_out_reg;
-  assign buffer_free             = free_reg;
-  assign buffer_index            = free_index_reg;
+  assign rx_packet_done          = done_reg & ~rst;
+  assign rx_packet_shaped        = shaped_out_reg & ~rst;
+  assign rx_packet_bad           = bad_out_reg & ~rst;
+  assign rx_packet_weight_errors = errors_out_reg & {BLOCK_W{~rst}};
+  assign buffer_free             = free_reg & ~rst;
+  assign buffer_index            = free_index_reg & ~rst;
 
 endmodule

@@ -1,4 +1,5 @@
 import random
+import re
 
 TRACE_FIELDS = ("block_valid", "block_data", "block_weight", "store_valid", "store_buffer",
                 "store_weight", "abort_valid", "abort_buffer", "abort_blocks", "frame_valid",
@@ -125,8 +126,11 @@ class Reference:
         shape = self.shape
         now = out.setdefault(c, {})
         later = out.setdefault(c + 1, {})
-        now["rx_busy"] = int(self.busy or any(self.pending))
+        now["rx_busy"] = int((self.busy or any(self.pending)) and not inp["rst"])
         if inp["rst"]:
+            # Every valid is low in a reset cycle
+            for name in ("block_valid", "store_valid", "abort_valid", "frame_valid"):
+                now.pop(name, None)
             self.reset()
             return
         if read is not None:
@@ -259,6 +263,13 @@ def generate(lift, seed):
 
 # CHECK
 
+def known(text):
+    """A traced value, or -1 when the simulator shows unknown bits, which match nothing."""
+    if re.search(r"[xXzZ]", text):
+        return -1
+    return int(text, 16)
+
+
 def check(trace_lines, expected):
     out = expected["out"]
     errors = []
@@ -270,7 +281,7 @@ def check(trace_lines, expected):
             errors.append("unparsed trace line: " + line.strip())
             continue
         c = int(parts[0])
-        got = {name: int(value, 16) for name, value in zip(TRACE_FIELDS, parts[1:])}
+        got = {name: known(value) for name, value in zip(TRACE_FIELDS, parts[1:])}
         want = out.get(c, {})
         rows += 1
         for valid, fields in QUALIFIED.items():

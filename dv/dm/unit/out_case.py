@@ -306,6 +306,13 @@ def generate(lift, seed):
 
 # CHECK
 
+def known(text):
+    """A traced value, or -1 when the simulator shows unknown bits, which match nothing."""
+    if re.search(r"[xXzZ]", text):
+        return -1
+    return int(text, 16)
+
+
 def check(trace_lines, expected):
     expect = expected["expect"]
     errors = []
@@ -318,7 +325,7 @@ def check(trace_lines, expected):
             continue
         rows += 1
         c = int(parts[0])
-        got = {name: int(value, 16) for name, value in zip(TRACE_FIELDS, parts[1:])}
+        got = {name: known(value) for name, value in zip(TRACE_FIELDS, parts[1:])}
         want = expect.get(c, {})
         if got["tvalid"] != want.get("tvalid", 0):
             errors.append(f"cycle {c}: m_data_tvalid {got['tvalid']}, expected {want.get('tvalid', 0)}")

@@ -1,4 +1,5 @@
 import random
+import re
 
 import numpy as np
 
@@ -101,6 +102,13 @@ def generate(lift, seed):
     return lines, {"cycles": len(cycles), "expect": expected, "stats": stats}
 
 
+def known(text):
+    """A traced value, or -1 when the simulator shows unknown bits, which match nothing."""
+    if re.search(r"[xXzZ]", text):
+        return -1
+    return int(text, 16)
+
+
 def check(trace_lines, expected):
     expect = expected["expect"]
     errors = []
@@ -113,7 +121,7 @@ def check(trace_lines, expected):
             continue
         rows += 1
         c = int(parts[0])
-        got = {name: int(value, 16) for name, value in zip(TRACE_FIELDS, parts[1:])}
+        got = {name: known(value) for name, value in zip(TRACE_FIELDS, parts[1:])}
         want = expect.get(c, {})
         for name in TRACE_FIELDS:
             if got[name] != want.get(name, 0):
