@@ -22,6 +22,7 @@ UNITS = {
             "rtl/nyk_dm_out_pack.v", "rtl/nyk_dm_out.v"], "rx_case"),
 }
 COVERAGE = os.environ.get("NYK_COVERAGE")
+SECOND_SIM = os.environ.get("NYK_SECOND_SIM", os.path.join(ROOT, "tools", "sim_top.sh"))
 
 
 def build_dir():
@@ -58,11 +59,27 @@ def build(unit, lift):
     return binary
 
 
-def run_case(unit, lift, seed, timeout):
+def second_command(unit, lift, folder):
+    """The second simulator compiles and runs in one step, from unknown values."""
+    top = f"tb_nyk_dm_{unit}"
+    sources = os.path.join(folder, "sources.f")
+    with open(sources, "w") as handle:
+        handle.write("+incdir+" + os.path.join(ROOT, "rtl") + "\n")
+        for path in UNITS[unit][0]:
+            handle.write(os.path.join(ROOT, path) + "\n")
+        handle.write(os.path.join(HERE, f"{top}.sv") + "\n")
+    return ["bash", SECOND_SIM, "--top", top, "--lift", str(lift), "--list", sources,
+            "--define", f"NYK_LIFT={lift}", "--"]
+
+
+def run_case(unit, lift, seed, timeout, second=False):
     case = importlib.import_module(UNITS[unit][1])
-    binary = build(unit, lift)
-    folder = os.path.join(build_dir(), f"{unit}_z{lift}_s{seed}")
+    folder = os.path.join(build_dir(), f"{unit}_z{lift}_s{seed}" + ("_second" if second else ""))
     os.makedirs(folder, exist_ok=True)
+    if second:
+        command = second_command(unit, lift, folder)
+    else:
+        command = [build(unit, lift)]
     stimulus = os.path.join(folder, "stimulus.txt")
     trace = os.path.join(folder, "trace.txt")
     lines, expected = case.generate(lift, seed)
@@ -70,12 +87,13 @@ def run_case(unit, lift, seed, timeout):
         handle.write("\n".join(lines) + "\n")
     if os.path.exists(trace):
         os.remove(trace)
-    command = [binary, f"+stimulus={stimulus}", f"+trace={trace}"]
-    if COVERAGE:
+    command += [f"+stimulus={stimulus}", f"+trace={trace}"]
+    if COVERAGE and not second:
         os.makedirs(COVERAGE, exist_ok=True)
         command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, f'dm_{unit}_z{lift}_s{seed}.dat')}")
     try:
-        code = subprocess.call(command, stdout=subprocess.DEVNULL, timeout=timeout)
+        with open(os.path.join(folder, "sim.log"), "w") as log:
+            code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
         code = -1
     if code != 0 or not os.path.exists(trace):
@@ -90,16 +108,20 @@ def main():
     parser.add_argument("--lift", type=int, action="append", choices=(32, 64, 128, 256))
     parser.add_argument("--seed", type=int, action="append")
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--simulator", choices=("verilator", "second"), default="verilator",
+                        help="second: the team's four-state simulator, through tools/, from unknown values")
     args = parser.parse_args()
 
     failed = False
     for lift in args.lift or [256, 32]:
         for seed in args.seed or [1]:
             start = time.time()
-            errors, seen = run_case(args.unit, lift, seed, args.timeout)
+            errors, seen = run_case(args.unit, lift, seed, args.timeout,
+                                    args.simulator == "second")
             summary = " ".join(f"{name}={value}" for name, value in sorted(seen.items()))
             status = "FAIL" if errors else "PASS"
-            print(f"{status}: {args.unit} LIFT={lift} seed {seed} ({time.time() - start:.0f} s) {summary}")
+            print(f"{status}: {args.unit} LIFT={lift} seed {seed} {args.simulator} "
+                  f"({time.time() - start:.0f} s) {summary}")
             for line in errors[:20]:
                 print("  " + line)
             if len(errors) > 20:
