@@ -33,6 +33,8 @@ Recursions
      - The block's shift count s
    * - ``extreme_outputs(N, W)``
      - The outputs with the fewest and the most doublings
+   * - ``extreme_inputs(N, W)``
+     - The inputs whose blocks take the fewest and the most doublings
 
 k(W) comes from our own dynamic program, which does not share code with the
 table generator. A path through the recursion costs 2^s / R_end, and because
@@ -43,6 +45,12 @@ per state. The program sweeps every range value in [2048, 4095] for each
 because the start state's value depends only on the states it reaches. The
 largest k with R_end 2^k <= 2^(12 + s) on the cheapest path is k(W). All four
 block sizes take about two seconds and are cached.
+
+The extreme outputs need not be in the matcher's image. ``extreme_inputs``
+therefore searches the paths depth first, keeping a prefix only while its
+interval of inputs holds an integer, and drops a prefix once the dynamic
+program's bound on the doublings still to come cannot beat the best block
+found. It takes about a second per W at N = 128.
 
 Block model
 -----------
@@ -90,9 +98,7 @@ stream is the bits taken on ``s_data``, and each frame on ``m_info`` must be
 the matcher's frame of the next D(W) stream bits. Its W must be a value that
 TX_COMPOSITION held with TX_ENABLE set in some cycle between the take of the
 frame's first client bit and the cycle before its first beat was offered,
-with these cycles nondecreasing from frame to frame. A frame's begin cannot be
-seen at the ports, so this is the part of the rule on a newly written W that
-the model checks. TX_FRAMES, TX_BLOCKS and TX_UNDERRUNS are counted from the
+with these cycles nondecreasing from frame to frame. TX_FRAMES, TX_BLOCKS and TX_UNDERRUNS are counted from the
 traced handshakes.
 
 Readings of the specification
@@ -100,12 +106,11 @@ Readings of the specification
 
 Where the specification leaves a choice open, the model takes these readings:
 
-* A frame that begins while RX_ENABLE is 0 changes nothing. It leaves
-  STATUS.RX_W and RX_BUSY alone, does not count as the frame received before
-  the next one for the guard, and its framing error is not counted.
-* A frame that begins with RX_ENABLE set counts for the guard and sets RX_W
-  even when it later ends in a framing error. The guard's length is the GUARD
-  value sampled by the frame that starts it.
+* A frame counts as held in every cycle from its first beat to its packet's
+  last beat, both included, so a frame whose first beat comes in the cycle of
+  an earlier packet's last beat can be the third.
+* A third frame is received like a frame with a framing error. It sets RX_W,
+  takes its place in the guard and holds RX_BUSY up to its last beat.
 * A packet cut by a reset shows its beats before the reset and is not
   counted.
 
@@ -124,8 +129,11 @@ under ``model/tests/run.py`` and are listed in ``dv/tests/suite.d/dm_model.txt``
      - Every k(W)-bit input at N = 16 for every W matches to W ones, the
        outputs are distinct, and each dematches back
    * - ``dm_model_round_trip_n128``, ``dm_model_round_trip_n32_n64``
-     - Random inputs, all zeros, all ones and the inputs next to the
-       extreme shift paths match and dematch back, with s in its bounds
+     - Random inputs, all zeros, all ones and the inputs of the fewest and
+       the most doublings match and dematch back, with s in its bounds
+   * - ``dm_model_extreme_inputs_n16``
+     - The extreme inputs' shift counts equal the least and the most over
+       every input at N = 16
    * - ``dm_model_injectivity_n16``, ``dm_model_injectivity_sampled``
      - R_end 2^k <= 2^(12 + s) on every output at N = 16 and on the extreme and
        200 random outputs per W at N = 16 to 128, and k + 1 breaks it
@@ -138,6 +146,7 @@ under ``model/tests/run.py`` and are listed in ``dv/tests/suite.d/dm_model.txt``
    * - ``dm_model_round_up``
      - The top k bits of low differ from the input for most inputs
    * - ``dm_model_packets`` and the other ``dm_model_*`` block tests
-     - Packet timing and sideband, weight errors, framing errors, the guard,
-       RX_ENABLE, registers, counters, reset and the transmit check on
+     - Packet timing and sideband, weight errors, framing errors, a third
+       frame in flight, the guard, RX_ENABLE, registers, counters, reset and
+       the transmit check on
        hand-built traces, with expected values from the stimulus
