@@ -39,12 +39,15 @@ class Datapath:
     received is (streams, beats, 4) complex in grid units, every beat valid.
     """
 
-    def __init__(self, received, window=8, gain=4, loop=True, frequency=0.0):
+    def __init__(self, received, window=8, gain=4, loop=True, frequency=0.0, search="polarization",
+                 offset_gain=6):
         self.received = np.asarray(received, dtype=complex)
         self.window = window
         self.gain = gain
         self.loop = loop
         self.initial_frequency = frequency
+        self.search = search
+        self.offset_gain = offset_gain
 
     def run(self):
         streams, beats, _ = self.received.shape
@@ -53,10 +56,13 @@ class Datapath:
         self.estimate = np.zeros((streams, beats, 2), np.int64)
         self.phase = np.zeros((streams, beats, 2), np.int64)
         self.frequency = np.zeros((streams, beats))
+        self.offset = np.zeros((streams, beats))
+        self.shift = np.zeros((streams, beats), np.int64)
+        offset = np.zeros(streams)
         f = np.full(streams, float(self.initial_frequency))   # turns per symbol
         theta = np.zeros(streams)
         previous = None
-        quadrants = np.zeros((streams, 2), np.int64)
+        quadrants = np.zeros((streams, 2) if self.search != "joint" else streams, np.int64)
         references = None
         low = 0
         estimated = 0
@@ -77,7 +83,11 @@ class Datapath:
                 low = high
             top = high - WINDOW_MAX if high < beats else beats
             if top > estimated:
-                previous, quadrants = self._estimate(estimated, top, previous, quadrants)
+                if self.search == "joint":
+                    previous, quadrants, offset = self._joint(estimated, top, previous, quadrants,
+                                                              offset)
+                else:
+                    previous, quadrants = self._estimate(estimated, top, previous, quadrants)
                 if references is None:
                     references = self.phase[:, 0].copy()
                 estimated = top
@@ -90,14 +100,18 @@ class Datapath:
                     f = f - error * 2.0 ** (8 - self.gain) / (1 << 22)
         return self
 
-    def _estimate(self, low, high, previous, quadrants):
+    def _sums(self, low, high):
+        """Window sums of the beats low to high, (streams, beats, 2, 16)."""
         w = self.window
         lo, hi = max(0, low - w), min(self.metrics.shape[1], high + w)
         padded = np.zeros((self.metrics.shape[0], hi - lo + 2 * w + 1, 2, 16))
         padded[:, w + 1:w + 1 + hi - lo] = self.metrics[:, lo:hi]
         total = np.cumsum(padded, axis=1)
         centre = np.arange(low, high) - lo + w + 1
-        sums = total[:, centre + w] - total[:, centre - w - 1]
+        return total[:, centre + w] - total[:, centre - w - 1]
+
+    def _estimate(self, low, high, previous, quadrants):
+        sums = self._sums(low, high)
         estimate = np.argmin(sums, axis=3)
         self.estimate[:, low:high] = estimate
         before = np.empty_like(estimate)
@@ -107,6 +121,44 @@ class Datapath:
         count = quadrants[:, None, :] + np.cumsum(step, axis=1)
         self.phase[:, low:high] = (count * 16 + estimate) & 0xFFFF
         return estimate[:, -1].copy(), count[:, -1].copy()
+
+    def _joint(self, low, high, previous, quadrants, offset):
+        """One phase for both polarizations, with Y shifted by its tracked offset from X.
+
+        The offset is kept in 1/64 turns without wrapping. Its whole quarters go into Y's
+        phase, so a wrap of the shift index never turns Y.
+        """
+        sums = self._sums(low, high)
+        own = np.argmin(sums, axis=3)
+        self.estimate[:, low:high] = own
+        streams, count = own.shape[:2]
+
+        # COMBINED SUMS FOR EVERY SHIFT
+        shifted = np.stack([np.roll(sums[:, :, 1], -k, axis=2) for k in range(16)], axis=2)
+        best = np.argmin(sums[:, :, 0, None, :] + shifted, axis=3)
+
+        # OFFSET LOOP
+        lanes = np.arange(streams)
+        shift = np.empty((streams, count), np.int64)
+        step = 2.0 ** -self.offset_gain
+        for n in range(count):
+            shift[:, n] = np.round(offset)
+            error = (own[:, n, 1] - own[:, n, 0] - offset + 8) % 16 - 8
+            offset = offset + error * step
+            self.offset[:, low + n] = offset
+        self.shift[:, low:high] = shift
+        common = best[lanes[:, None], np.arange(count)[None, :], shift & 15]
+
+        # COMMON UNWRAP
+        before = np.empty_like(common)
+        before[:, 0] = common[:, 0] if previous is None else previous
+        before[:, 1:] = common[:, :-1]
+        turn = np.where(common - before > 8, -1, np.where(common - before < -8, 1, 0))
+        quarters = quadrants[:, None] + np.cumsum(turn, axis=1)
+        phase = quarters * 16 + common
+        self.phase[:, low:high, 0] = phase & 0xFFFF
+        self.phase[:, low:high, 1] = (phase + shift) & 0xFFFF
+        return common[:, -1].copy(), quarters[:, -1].copy(), offset
 
     def base(self, stream):
         """Rotation by P with K = 0 of one stream, (beats, 4) complex."""
