@@ -13,7 +13,7 @@ CPR_LIST   ?= rtl/nyk_cpr.f
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy synth synth-cpr pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy accuracy-cpr-search synth synth-cpr pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
 
 all: lint elab test
 
@@ -87,6 +87,9 @@ accuracy:
 	$(PYTHON) model/accuracy.py
 	$(PYTHON) model/est_accuracy.py
 	$(PYTHON) model/cpr_accuracy.py
+
+accuracy-cpr-search:
+	$(PYTHON) model/cpr_search.py
 
 synth:
 	$(call SYNTH_CMD,$(TOP),rtl/nyk_fec_z256.f,$(BUILD_DIR)/synth)
