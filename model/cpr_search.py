@@ -140,6 +140,48 @@ def following(args, pool):
               f"offset jitter {jitter:.2f}/64 turn rms", flush=True)
 
 
+# STEPS IN ONE OR BOTH POLARIZATIONS
+STEP_CASES = (("Y +30", [(1, 30)]), ("X +15, Y -15", [(0, 15), (1, -15)]),
+              ("X +25, Y -25", [(0, 25), (1, -25)]), ("X +50, Y +50", [(0, 50), (1, 50)]))
+SPANS = ((-2000, 0), (0, 300), (300, 2000), (2000, 4000))
+
+
+def steps_one(job):
+    seed, steps, esn0_db, count, settings = job
+    at, beats = 10000, 14000
+    rng = np.random.default_rng(seed)
+    received, sent = [], []
+    for _ in range(count):
+        bits, _ = channel.line_bits(beats, [accuracy.RATE], rng)
+        received.append(channel.apply_channel(
+            channel.map_symbols(bits), rng, linewidth=accuracy.LINEWIDTH, esn0_db=esn0_db,
+            phase_steps=[(pol, 2 * at, math.radians(d)) for pol, d in steps]))
+        sent.append(bits.reshape(beats, 16))
+    result = {}
+    for search in SEARCHES:
+        _, outputs = floating.run(np.array(received), search=search, **settings.get(search, {}))
+        wrong = np.array([channel.symbol_bits(o.output).reshape(-1, 16) != sent[k]
+                          for k, o in enumerate(outputs)])
+        rates = []
+        for low, high in SPANS:
+            span = wrong[:, at + low:at + high].reshape(count, high - low, 4, 4)
+            rates.append((span[:, :, [0, 2]].mean(), span[:, :, [1, 3]].mean()))
+        result[search] = rates
+    return result
+
+
+def steps(args, pool, settings):
+    jobs = [(args.seed + 400 + k, case, 16.0, 16, settings)
+            for k, (_, case) in enumerate(STEP_CASES)]
+    results = pool.map(steps_one, jobs) if pool else [steps_one(j) for j in jobs]
+    spans = ", ".join(f"{low} to {high}" for low, high in SPANS)
+    print(f"  BER of X / Y at 16 dB over beats {spans} from a step (16 streams)")
+    for (name, _), result in zip(STEP_CASES, results):
+        for search in SEARCHES:
+            shown = "  ".join(f"{x:.4f}/{y:.4f}" for x, y in result[search])
+            print(f"  {name:14s} degrees, {search:12s}: {shown}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -147,14 +189,14 @@ def main():
     parser.add_argument("--streams", type=int, default=48)
     parser.add_argument("--beats", type=int, default=40000)
     parser.add_argument("--offset-gain", type=int, default=6)
-    parser.add_argument("--window", type=int, default=8)
     parser.add_argument("--offset-gains", type=int, nargs="+", default=[5, 6, 8])
-    parser.add_argument("--part", default="pf", help="p: penalty and slips, f: following time")
+    parser.add_argument("--part", default="pfs",
+                        help="p: penalty and slips, f: following time, s: phase steps")
     parser.add_argument("--quick", action="store_true", help="small sizes, a smoke run only")
     args = parser.parse_args()
     if args.quick:
         args.streams, args.beats, args.offset_gains = 2, 8000, [6]
-    settings = {"joint": {"offset_gain": args.offset_gain, "window": args.window}}
+    settings = {"joint": {"offset_gain": args.offset_gain}}
     start = time.time()
     pool = Pool(args.jobs) if args.jobs > 1 else None
     worst = None
@@ -162,6 +204,8 @@ def main():
         worst = penalties(args, pool, settings)
     if "f" in args.part:
         following(args, pool)
+    if "s" in args.part:
+        steps(args, pool, settings)
     if pool:
         pool.close()
     print(f"cpr search comparison ({time.time() - start:.0f} s)")
