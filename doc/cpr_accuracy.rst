@@ -149,6 +149,162 @@ The symbols drawn are clean grid points. Their soft sums are often exactly
 commoner (1.6e-5) than the estimate for random bits. The interval above uses
 the estimate, the longer of the two.
 
+Joint-polarization phase search
+-------------------------------
+
+The laser's phase noise is common to both polarizations, so we compared the
+present search, in which each polarization's search sees only its own 34
+symbols, with a joint search in the floating-point model
+(``search="joint"``). The joint search shifts Y's window sums by Y's tracked
+offset from X, adds them to X's and takes one common estimate from the 68
+symbols. The offset loop follows the difference of the per-polarization
+estimates in every beat with gain 2^-6. The unwrap follows the common
+estimate, Y's P adds the offset, and the tracker and its corrections stay
+per polarization. The offset is applied as a shift of Y's test-phase index.
+Applying it in the oscillator was not modelled.
+
+``make accuracy-cpr-search`` runs ``model/cpr_search.py`` with seed 1 and
+took about 10 minutes with four worker processes on a loaded machine. Both
+searches run on the same streams. The penalty is found as for (a), at the
+same points, on 48 streams of 40,000 beats a point. We ran the penalty part
+again with ``python3 model/cpr_search.py --seed 2 --part p`` to check the
+spread.
+
+.. list-table:: Penalty over known-phase detection at BER 2e-2 (dB)
+   :header-rows: 1
+
+   * - Offset
+     - Per polarization, seed 1
+     - Per polarization, seed 2
+     - Joint, seed 1
+     - Joint, seed 2
+   * - -5 MHz
+     - 0.98
+     - 0.98
+     - 0.48
+     - 0.49
+   * - 0
+     - 0.95
+     - 0.97
+     - 0.45
+     - 0.45
+   * - +5 MHz
+     - 1.00
+     - 0.98
+     - 0.46
+     - 0.46
+
+The two seeds agree within 0.02 dB. The present search misses the 1.0 dB
+target or meets it with no margin, as in (a), and the joint search meets it
+with about 0.5 dB to spare at every offset. Without the slip bursts the
+crossing falls from 12.99 to 13.00 dB to 12.83 to 12.84 dB, so the joint
+search also more than halves the penalty of the estimate's own phase error
+(0.12 to 0.13 dB against 0.28 to 0.29 dB).
+
+A slip is counted where the majority quadrant of the unwrap's output
+against the sent symbols, taken over blocks of 32 beats, changes from one
+block to the next, in each polarization from beat 4,000 on. At 13.5 dB each
+point gives 3.46 million polarization beats.
+
+.. list-table:: Slips at 13.5 dB in 3.46 million polarization beats
+   :header-rows: 1
+
+   * - Offset
+     - Per polarization, seed 1
+     - Per polarization, seed 2
+     - Joint, seed 1
+     - Joint, seed 2
+   * - -5 MHz
+     - 103
+     - 118
+     - 8
+     - 2
+   * - 0
+     - 100
+     - 110
+     - 0
+     - 4
+   * - +5 MHz
+     - 125
+     - 108
+     - 0
+     - 0
+
+The present search slips about once in 30,000 polarization beats, and its
+slips are almost never in both polarizations at once. The joint search
+slips about 50 times less often. Its 14 slips were 7 common slips, each in
+both polarizations at once (one pair fell into adjacent blocks), which the
+next header corrects in both.
+
+.. list-table:: Offset loop following a step in Y alone (beats to 90 % of the step)
+   :header-rows: 1
+
+   * - Gain
+     - 10 degrees, 13.5 dB
+     - 30 degrees, 13.5 dB
+     - 30 degrees, 20 dB
+     - Offset jitter at 13.5 dB (1/64 turn rms)
+   * - 2^-5
+     - 100
+     - 81
+     - 77
+     - 0.29
+   * - 2^-6
+     - 177
+     - 153
+     - 150
+     - 0.20
+   * - 2^-8
+     - 597
+     - 605
+     - 611
+     - 0.10
+
+The loop behaves as a first-order loop, reaching 90 % of a step in about
+2^G ln 10 beats (147 at 2^-6) whatever the step's size. Each figure is the
+mean trace of 8 streams at 200 kHz. The penalty runs used 2^-6.
+
+Phase steps show what the joint search costs. At 16 dB, 16 streams a case
+and the step at beat 10,000, the BER over the 300 beats after the step was
+as follows (X / Y). Before the step and 2,000 beats after it both searches
+stay at 0.0033 to 0.0040.
+
+.. list-table:: BER in the 300 beats after a phase step at 16 dB (X / Y)
+   :header-rows: 1
+
+   * - Step (degrees)
+     - Per polarization
+     - Joint
+   * - Y +30
+     - 0.0037 / 0.0041
+     - 0.0100 / 0.0158
+   * - X +15, Y -15
+     - 0.0039 / 0.0039
+     - 0.0111 / 0.0134
+   * - X +25, Y -25
+     - 0.0038 / 0.0048
+     - 0.1371 / 0.2279
+   * - X +50, Y +50
+     - 0.3740 / 0.3743
+     - 0.4054 / 0.4040
+
+A step in one polarization now disturbs both until the offset loop
+follows it. A change of the difference between the polarizations by more
+than 1/8 turn leaves Y a quarter turn out until the next header, where the
+present search follows each step alone. An equal step beyond 1/8 turn is a
+common slip for both searches. These are CPR-07 and CPR-08 of the design
+review.
+
+We recommend the joint search. It halves the penalty to 0.45 to 0.49 dB,
+which meets (a) with margin at every offset, because it slips about 50
+times less often and estimates the phase from twice the symbols. The price
+is the offset loop, one shifted add of the two polarizations' sums before
+the argmin, and the transients above, which matter only for steps of the
+difference between the polarizations. The latency of 64 cycles has no
+spare cycle, so the add must fit within the phase search's 21 cycles.
+Because the joint search met the target, we did not try a slip-resistant
+unwrap or a longer window.
+
 Not run
 -------
 
@@ -157,3 +313,6 @@ Not run
   cover the static offsets of +-5 MHz and 0 only.
 * Rates other than 8, and gaps in the input, in the accuracy runs. Both are
   covered for correctness by the model tests.
+* The joint search in the bit-exact model, with invalid beats or with writes
+  of W in traffic. The floating-point model takes every beat valid and a
+  constant W.

@@ -99,6 +99,16 @@ those of the bit-exact model, with f in floating point. ``floating.run``
 returns the datapath and, for each stream, the decisions and the output
 symbols.
 
+With ``search="joint"`` the model runs the joint-polarization phase search
+instead, which the specification does not have yet. Y's window sums are
+shifted by the rounded offset of Y from X and added to X's, and the argmin
+of the sum is the common estimate. The offset follows the per-polarization
+estimates in every beat with gain 2^-G_o (``offset_gain``, 6 by default) on
+their difference taken within +-8, and is held without wrapping. The common
+estimate is unwrapped once. X's P is the unwrapped common phase and Y's
+adds the rounded offset, whole quarters included. The tracker stays per
+polarization.
+
 ``channel.py`` builds the test streams: codec frames with their headers and
 control words, the line mapping onto the four slots, Wiener phase noise per
 linewidth common to both polarizations at 1.2 GBd, a frequency offset with
@@ -179,6 +189,11 @@ The tests are in ``model/tests/test_cpr_*.py`` and are registered as
      - Same decisions as the bit-exact model on a clean stream, loop
        settling, the known-phase BER formula, the judge of false
        corrections
+   * - ``test_cpr_search.py``
+     - Joint search: the offset loop settling on a static Y offset and
+       following a step in Y, Y turning only with X while the rounded
+       offset crosses a wrap of the shift, a common slip corrected in both
+       polarizations, a quarter turn in Y alone corrected in Y
    * - ``test_cpr_check.py``
      - The comparison passes on the model's own traces and fails on a
        flipped data bit, a wrong response, a wrong ``irq``, a run without

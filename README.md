@@ -195,6 +195,7 @@ targets:
 | `make mutants` | the mutants of the units whose own tests pass |
 | `make model` | the Murphi protocol models (outside CI, needs the Debian package rumur) |
 | `make accuracy` | decoder, estimator and carrier-phase recovery accuracy runs of the models (outside CI, about 50 minutes) |
+| `make accuracy-cpr-search` | the carrier-phase recovery's per-polarization and joint phase searches compared in the floating-point model (outside CI, about 10 minutes) |
 | `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
 | `make synth-cpr` | synthesis of the carrier-phase recovery at 600 MHz on ASAP7 (outside CI, about 3 minutes) |
 | `make pnr` | synthesis and layout of each unit at LIFT = 32 on ASAP7 at the slow and fast corners, with a check of the reports (outside CI, about 10 minutes) |
