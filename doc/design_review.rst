@@ -437,3 +437,45 @@ CPR-01).
        have left keep the old rotation and the payload is always corrected.
      - ``cpr_cr05_gap_header`` (slot 0) and ``cpr_cr05_gap_header_slot2``
        (slot 2), each at and beyond the limit, ``cpr_gaps``
+   * - CPR-06
+     - Joint phase search, Y 0.5/64 turn from X at Es/N0 = 13.5 dB and
+       200 kHz, with Y's offset applied as a 4-bit shift of its test-phase
+       index and Y's P taken as the common P plus that 4-bit shift. The
+       offset dithers across zero, the shift toggles between 0 and 15 and
+       every toggle turns Y alone by 15/64 turn. A copy of the floating-point
+       model built this way made 420 quadrant changes of Y alone in 56,000
+       beats (18 with Y at X's phase).
+     - high
+     - The offset is held over a whole turn. Its low four bits shift Y's
+       test-phase index, and the whole offset is added to Y's P, so its
+       quarters go into Y's quadrant count.
+     - ``cpr_model_joint_offset_wrap`` (fails on that copy)
+   * - CPR-07
+     - Joint phase search, locked at 16 dB, X steps by +25 degrees and Y by
+       -25 degrees at once. Taken modulo a quarter turn, the 50-degree
+       change of their difference looks like 40 degrees the other way. The
+       offset loop follows that, Y is left a quarter turn out until the next
+       header, and X takes errors while the loop moves. BER over the 300 beats
+       after the step is 0.14 in X and 0.23 in Y, against 0.004 and 0.005
+       for the per-polarization search, which follows each step alone.
+     - medium
+     - The specification states that a change of the phase difference
+       between the polarizations by more than 1/8 turn is a slip of Y,
+       corrected at the next header like a quarter-turn step in Y alone.
+     - ``make accuracy-cpr-search`` (phase steps), the rule itself open
+   * - CPR-08
+     - Joint phase search, locked at 16 dB, a 30-degree step in Y alone.
+       Until the offset loop follows it (150 beats to 90 % at a gain of
+       2^-6), the common phase lies between the polarizations, and the BER
+       over the 300 beats after the step rises to 0.010 in X and 0.016 in
+       Y, against 0.004 for the per-polarization search in both.
+     - low
+     - The specification states the offset loop's following time for its
+       gain and that both polarizations take errors during it.
+     - ``cpr_model_joint_offset_follows`` (following time),
+       ``make accuracy-cpr-search`` (phase steps), the statement open
+
+Rows CPR-06 to CPR-08 come from a review of the joint-polarization phase
+search in the floating-point model, before any change to the specification
+or the RTL. Their fixes are proposals for the specification. The fix of
+CPR-06 is in the floating-point model already.
