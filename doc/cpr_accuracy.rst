@@ -160,8 +160,8 @@ offset from X, adds them to X's and takes one common estimate from the 68
 symbols. The offset loop follows the difference of the per-polarization
 estimates in every beat with gain 2^-6. The unwrap follows the common
 estimate, Y's P adds the rounded offset, and the tracker and its
-corrections stay per polarization. The offset is applied as a shift of Y's test-phase index.
-Applying it in the oscillator was not modelled.
+corrections stay per polarization. The offset is applied as a shift of Y's
+test-phase index. Applying it in the oscillator was not modelled.
 
 ``make accuracy-cpr-search`` runs ``model/cpr_search.py`` with seed 1 and
 took about 10 minutes with four worker processes on a loaded machine. Both
