@@ -21,7 +21,8 @@ Transmit
 
 ``nyk_dm_in`` owns the client stream. It takes 64-bit beats into a gearbox
 and begins a frame only when ``nyk_dm_frame`` grants a free frame buffer
-(``frame_grant``), so nothing after the input ever stalls. At a frame's
+(``frame_grant``) and it holds the frame's first client bit, so nothing after
+the input ever stalls and W is never sampled before the beat of that bit. At a frame's
 beginning it samples TX_ENABLE and W, tells the frame unit (``begin_valid``,
 ``begin_weight``) and then hands out the frame's 28 blocks to the matcher and
 its raw bits to the frame unit as 64-bit beats, in stream order. At W = 0 it
