@@ -594,7 +594,10 @@ The proofs of ``nyk_cpr`` read the RTL unchanged, at the block's own widths,
 with reset held in the first cycle and every other input free unless an
 assumption is listed. ``rst`` stays free after the first cycle, so a reset
 can come at any time. The run times are from one run of ``make formal`` with
-the six proofs on a loaded machine. On their own each takes 4 to 12 s.
+the six proofs on a loaded machine. On their own each takes 4 to 12 s. After
+the rotator's rings and the split table products, ``cpr_latency``,
+``cpr_window`` and ``cpr_boundary`` were run again and proved, in 9 s, 5 s
+and 12 s.
 
 .. list-table::
    :header-rows: 1
@@ -694,7 +697,9 @@ K, and the beats from d - 28 on carry the fix in K instead. Every beat
 therefore takes each fix exactly once, and no beat before the header takes
 it. Because F is compared as a sum, a fix taken twice is found as well. The
 strengthening assertions hold the watched beat's valid, enable, data, coarse
-turn and running fix at every stage it passes.
+turn and running fix at every stage it passes. In the unit's two rings they
+hold its enable and data in the entry it was written to, with each pointer
+one-hot and as many entries on from that entry as cycles have passed.
 
 Tracker corrections
 ~~~~~~~~~~~~~~~~~~~
@@ -769,6 +774,9 @@ reports the proof as undecided, which ``make formal`` counts as a failure.
        out, slot 1 fixed in a header starting in slot 2
      - the induction fails on the running fix. BMC without the
        strengthening finds a wrong output beat at step 59 for each
+   * - ``cpr_boundary``
+     - the ring before the estimate or the lookahead's ring one entry short
+     - the induction fails on the ring's pointer
    * - ``cpr_frame_fix``
      - fix on a failed confirmation, known position one beat late, slip
        corrected with CORRECT off, search without the 16-beat step, wrong
