@@ -76,11 +76,28 @@ def _update_row(read, old):
     return new, written
 
 
-def decode_fixed(ct, llr, e, early_stop=True, max_iterations=8):
-    """Bit-exact fixed-point decoder. llr: (28+e)Z descrambled LLRs, or a batch of them."""
+def _reference_hard(reference, channel, n):
+    """Hard decisions that the count of corrected bits compares against.
+
+    They are the channel LLRs' own, or those of reference, the LLRs without
+    the prior of a shaped frame.
+    """
+    if reference is None:
+        return (channel <= 0).astype(np.uint8)
+    reference, _ = _as_batch(reference, n)
+    return (reference <= 0).astype(np.uint8)
+
+
+def decode_fixed(ct, llr, e, early_stop=True, max_iterations=8, reference=None):
+    """Bit-exact fixed-point decoder. llr: (28+e)Z descrambled LLRs, or a batch of them.
+
+    reference, when given, holds the LLRs without the prior of a shaped
+    frame, against which corrected bits are counted.
+    """
     n = ct.n_columns(e) * ct.lift
     llr, single = _as_batch(llr, n)
     channel = np.clip(llr.astype(np.int16), -LLR_MAX, LLR_MAX)
+    channel_hard = _reference_hard(reference, channel, n)
     frames = channel.shape[0]
     plan = _row_plan(ct, e)
 
@@ -111,10 +128,10 @@ def decode_fixed(ct, llr, e, early_stop=True, max_iterations=8):
             if active.size == 0:
                 break
 
-    return _finish(ct, e, posterior, (channel <= 0).astype(np.uint8), iterations, single)
+    return _finish(ct, e, posterior, channel_hard, iterations, single)
 
 
-def decode_prefixes(ct, llr, e, max_iterations=8):
+def decode_prefixes(ct, llr, e, max_iterations=8, reference=None):
     """State of one frame after every whole row of the schedule, early stop ignored.
 
     Yields (rows, result) in schedule order, rows being the whole rows of the
@@ -128,7 +145,7 @@ def decode_prefixes(ct, llr, e, max_iterations=8):
     if not single:
         raise ValueError("decode_prefixes takes one frame")
     channel = np.clip(llr.astype(np.int16), -LLR_MAX, LLR_MAX)
-    channel_hard = (channel <= 0).astype(np.uint8)
+    channel_hard = _reference_hard(reference, channel, n)
     plan = _row_plan(ct, e)
 
     posterior = channel.copy()

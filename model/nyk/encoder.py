@@ -1,7 +1,8 @@
 import numpy as np
 
 from .code import CORE_COLS, CORE_ROWS, INFO_COLS
-from .header import header_bits, scrambler_bits
+from .header import header_bits
+from .shape import scrambler_mask, to_line
 
 FILL_WIDTH = 23
 FILL_TAPS = (23, 18)
@@ -97,11 +98,13 @@ def encode(ct, info_bits, e):
     return word.reshape(info.shape[:-1] + (n_columns * z,))
 
 
-def frame_bits(ct, info_bits_or_none, e, cw, fill_source=None):
+def frame_bits(ct, info_bits_or_none, e, cw, fill_source=None, shaped=False):
     """Line bits of one frame: header, then the scrambled codeword.
 
     A fill frame (no information bits) takes its payload from fill_source, or
-    is the first fill frame after reset when none is given.
+    is the first fill frame after reset when none is given. A shaped data
+    frame sends its codeword in the shaped line order. Fill frames are never
+    shaped.
     """
     fill = info_bits_or_none is None
     if fill:
@@ -109,6 +112,7 @@ def frame_bits(ct, info_bits_or_none, e, cw, fill_source=None):
         info = source.payload(ct.lift)
     else:
         info = np.asarray(info_bits_or_none, dtype=np.uint8)
-    code = encode(ct, info, e)
-    code = code ^ scrambler_bits(code.shape[-1])
+    shaped = shaped and not fill
+    code = to_line(encode(ct, info, e), ct.lift, e, shaped)
+    code = code ^ scrambler_mask(ct.lift, e, shaped)
     return np.concatenate([header_bits(cw, fill), code])

@@ -157,8 +157,12 @@ class Estimator:
     def unlock(self):
         self.valid = False
 
-    def frame(self, counts):
-        """Process one window; returns the new estimate or None when skipped."""
+    def frame(self, counts, offset=None):
+        """Process one window; returns the new estimate or None when skipped.
+
+        offset is SHAPE_OFFSET.OFFSET while SHAPE.SHAPED is 1, else None. The
+        estimate is then sat16(x - offset), and the tracker still works on x.
+        """
         features = frame_features(counts, self.lift)
         if features is None:
             return None
@@ -172,7 +176,7 @@ class Estimator:
             step = (error * gain) >> shift
             self.track = clamp(self.track + step, TRACK_LOW, TRACK_HIGH)
             self.track_count = min(TRACK_COUNT_MAX, self.track_count + 1)
-        self.estimate = snr
+        self.estimate = snr if offset is None else saturate16(snr - offset)
         self.valid = True
         return self.estimate
 
@@ -202,16 +206,20 @@ class Recommender:
         return choice
 
 
+def saturate16(value):
+    return clamp(int(value), -(1 << 15), (1 << 15) - 1)
+
+
 def to_signed16(value):
     value = int(value) & 0xFFFF
     return value - 0x10000 if value & 0x8000 else value
 
 
-def estimate_frames(llr_beats_per_frame, lane_class=0xAAAA, lift=256):
+def estimate_frames(llr_beats_per_frame, lane_class=0xAAAA, lift=256, offset=None):
     """Estimates of consecutive locked windows from reset, None for a skipped one.
 
     Each window is a list of 80-bit beat integers or a (beats, 16) array of
-    signed LLRs.
+    signed LLRs. offset is SHAPE_OFFSET.OFFSET in shaped mode.
     """
     estimator = Estimator(lift)
     results = []
@@ -223,5 +231,5 @@ def estimate_frames(llr_beats_per_frame, lane_class=0xAAAA, lift=256):
             window = list(window)
             beats = len(window)
             counts = histogram(window, lane_class)
-        results.append(None if beats >= BEAT_LIMIT else estimator.frame(counts))
+        results.append(None if beats >= BEAT_LIMIT else estimator.frame(counts, offset))
     return results

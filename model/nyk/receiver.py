@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from nyk import header
+from nyk import header, shape
 
 # TIMING AND SHAPE
 HEADER_BITS = 128
@@ -67,6 +67,13 @@ class Frame:
     latest_cycle: int = -1    # cycle by which all nine lengths have been seen
     outcome: str = ""     # closed, spaced, lock_lost, speculative, open
     columns: np.ndarray = None
+    channel: np.ndarray = None    # columns without the prior, for the corrected bits
+    options: list = None  # (SHAPED, PRIOR) the frame can take, the first one modelled
+    variants: dict = None  # columns and channel of each option
+
+    @property
+    def shaped(self):
+        return self.options[0][0]
 
 
 @dataclass
@@ -220,13 +227,26 @@ class _Stream:
         self._cw_cache[position] = result
         return result
 
-    def columns(self, position, count):
-        """Descrambled LLRs of the first count columns of the frame at position."""
+    def columns(self, position, count, shaped=False, prior=0, channel=False):
+        """Descrambled LLRs of the first count columns of the frame at position.
+
+        A shaped frame's columns are sorted back from the shaped line order
+        and its amplitude lanes take the prior, unless channel is set. Bits
+        past the end of the trace read as zero there.
+        """
         first = position + HEADER_BITS
-        bits = count * self.lift
-        values = self.llr[first:first + bits].copy()
-        values[self.pn[:bits] == 1] *= -1
-        return values.reshape(count, self.lift)
+        if not shaped:
+            bits = count * self.lift
+            values = self.llr[first:first + bits].copy()
+            values[self.pn[:bits] == 1] *= -1
+            return values.reshape(count, self.lift)
+        e = max(count - shape.SHAPED_COLUMNS, 0)
+        payload = np.zeros((shape.SHAPED_COLUMNS + e) * self.lift, dtype=np.int64)
+        available = self.llr[first:first + payload.size]
+        payload[:available.size] = available
+        decoder_input, plain = shape.receive_llrs(payload, self.lift, e, True, prior)
+        values = plain if channel else decoder_input
+        return values[:count * self.lift].reshape(count, self.lift)
 
 
 class _RateState:
@@ -251,10 +271,11 @@ class _RateState:
 
 
 class _Receiver:
-    def __init__(self, llr_trace, lift, threshold, guard=True):
+    def __init__(self, llr_trace, lift, threshold, guard=True, setting=None):
         self.stream = _Stream(llr_trace, lift, threshold)
         self.lift = lift
         self.guard = guard
+        self.setting = setting
         self.out = Transactions(lift=lift)
         self.counts = {
             "frames_received": 0,
@@ -306,6 +327,12 @@ class _Receiver:
         frame.distance = int(self.stream.distance[position])
         frame.header_good = self.stream.good(position)
         frame.fill = self.stream.fill(position)
+        frame.options = [(False, 0)]
+        test = self.stream.test_cycle(position)
+        if self.setting is not None and not frame.fill:
+            if test is None:
+                test = int(self.stream.cycles[-1])
+            frame.options = self.setting.receive(test)
         self.out.frames.append(frame)
         self.out.transactions.append({"kind": "fill_start", "frame": frame.index,
                                       "cycle": frame.start_cycle})
@@ -315,7 +342,8 @@ class _Receiver:
         """Column writes of the columns complete before until_bit."""
         available = (until_bit - frame.start - HEADER_BITS) // self.lift
         count = max(0, min(count, available, 36))
-        values = self.stream.columns(frame.start, count)
+        shaped, prior = frame.options[0]
+        values = self.stream.columns(frame.start, count, shaped, prior)
         for column in range(count):
             last_bit = frame.start + HEADER_BITS + (column + 1) * self.lift - 1
             self.out.transactions.append({"kind": "col", "frame": frame.index, "column": column,
@@ -332,6 +360,12 @@ class _Receiver:
         frame.tested_cycle = self.tested(decided_bit)
         frame.latest_cycle = self.stream.cycle_or_end(latest_bit)
         frame.columns = self.write_columns(frame, 28 + rate, last_bit + 1)
+        frame.variants = {}
+        for option in frame.options:
+            frame.variants[option] = (
+                self.stream.columns(frame.start, 28 + rate, *option),
+                self.stream.columns(frame.start, 28 + rate, *option, channel=True))
+        frame.channel = frame.variants[frame.options[0]][1]
         self.out.transactions.append({"kind": "close", "frame": frame.index, "rate": rate,
                                       "fill": frame.fill, "stamp": frame.stamp,
                                       "cycle": frame.decided_cycle})
@@ -540,7 +574,7 @@ class _Receiver:
         return self.out
 
 
-def frames(llr_trace, lift, hunt_threshold=6, guard=True):
+def frames(llr_trace, lift, hunt_threshold=6, guard=True, setting=None):
     """Buffer-level transactions and counted events of an LLR trace.
 
     llr_trace holds (cycle, lanes) for every valid beat, lanes being 16 LLRs
@@ -549,37 +583,56 @@ def frames(llr_trace, lift, hunt_threshold=6, guard=True):
     order, the events and the counters. A frame that the release spacing
     rule drops keeps its close transaction, marked dropped, and is listed
     with outcome spaced. guard=False leaves the rule to the caller.
+    setting (a shape.Setting) gives SHAPE over time, standard order when None.
     """
-    return _Receiver(llr_trace, lift, hunt_threshold, guard).run()
+    return _Receiver(llr_trace, lift, hunt_threshold, guard, setting).run()
 
 
-def predict(llr_trace, lift, hunt_threshold=6, early_stop=True, guard=True):
+def _outcome(table, frame, option, early_stop):
+    from nyk import decoder
+
+    columns, channel = frame.variants[option]
+    decoded = decoder.decode_fixed(table, columns.reshape(-1).astype(np.int64), frame.rate,
+                                   early_stop=early_stop, max_iterations=8,
+                                   reference=channel.reshape(-1))
+    return {
+        "info_bits": np.asarray(decoded.info, dtype=np.uint8),
+        "iterations": int(decoded.iterations),
+        "uncorrectable": bool(decoded.uncorrectable),
+        "corrected": int(decoded.corrected),
+        "checked": int(decoded.checked),
+    }
+
+
+def predict(llr_trace, lift, hunt_threshold=6, early_stop=True, guard=True, setting=None):
     """Every closed frame, decoded, in stamp order.
 
     Fill frames are listed with fill set and delivered clear, because they
     are decoded and checked but leave no beat on m_info. A frame is marked
     unconfirmed when its control word did not confirm its expected rate.
-    Frames that the release spacing rule drops are left out.
+    Frames that the release spacing rule drops are left out. A frame whose
+    SHAPE setting the write timing leaves open lists the outcome of every
+    other setting in alternatives.
     """
-    from nyk import code, decoder
+    from nyk import code
 
     table = code.CodeTable(lift=lift)
     result = []
-    for frame in frames(llr_trace, lift, hunt_threshold, guard=guard).closed():
+    for frame in frames(llr_trace, lift, hunt_threshold, guard=guard, setting=setting).closed():
         e = frame.rate
-        llr = frame.columns.reshape(-1).astype(np.int64)
-        decoded = decoder.decode_fixed(table, llr, e, early_stop=early_stop, max_iterations=8)
-        result.append({
+        item = {
             "stamp": frame.stamp,
             "release": frame.stamp + latency(e),
             "rate": e,
             "fill": frame.fill,
             "delivered": not frame.fill,
-            "info_bits": np.asarray(decoded.info, dtype=np.uint8),
-            "iterations": int(decoded.iterations),
-            "uncorrectable": bool(decoded.uncorrectable),
-            "corrected": int(decoded.corrected),
-            "checked": int(decoded.checked),
             "unconfirmed": not frame.confirmed,
-        })
+            "shaped": frame.options[0][0],
+            "prior": frame.options[0][1],
+        }
+        item.update(_outcome(table, frame, frame.options[0], early_stop))
+        item["alternatives"] = [dict(_outcome(table, frame, option, early_stop),
+                                     shaped=option[0], prior=option[1])
+                                for option in frame.options[1:]]
+        result.append(item)
     return result
