@@ -30,7 +30,8 @@ class RegisterMap:
         self.counters = [value("NYK_COUNTER_FIRST") + 4 * k for k in range(value("NYK_COUNTER_COUNT"))]
         self.names = {}
         for name in ("ID", "CONFIG", "SYNC_CONFIG", "EST_CONFIG", "STATUS", "ESTIMATE",
-                     "HYSTERESIS", "TABLE_COMMIT", "IRQ_STATUS", "IRQ_ENABLE", "COUNTER_CONTROL"):
+                     "HYSTERESIS", "TABLE_COMMIT", "IRQ_STATUS", "IRQ_ENABLE", "COUNTER_CONTROL",
+                     "SHAPE", "SHAPE_OFFSET"):
             self.names[value("NYK_" + name)] = name
         self.config = value("NYK_CONFIG")
         self.rw_mask = {
@@ -40,6 +41,8 @@ class RegisterMap:
             value("NYK_EST_CONFIG"): value("NYK_EST_CONFIG_LANE_CLASS_MASK"),
             value("NYK_HYSTERESIS"): value("NYK_HYSTERESIS_VALUE_MASK"),
             value("NYK_IRQ_ENABLE"): value("NYK_IRQ_ALL"),
+            value("NYK_SHAPE"): value("NYK_SHAPE_SHAPED_MASK") | value("NYK_SHAPE_PRIOR_MASK"),
+            value("NYK_SHAPE_OFFSET"): value("NYK_SHAPE_OFFSET_VALUE_MASK"),
         }
         for address in self.thresholds:
             self.rw_mask[address] = value("NYK_THRESHOLD_VALUE_MASK")
@@ -49,6 +52,8 @@ class RegisterMap:
             value("NYK_EST_CONFIG"): value("NYK_EST_CONFIG_RESET"),
             value("NYK_HYSTERESIS"): value("NYK_HYSTERESIS_RESET"),
             value("NYK_IRQ_ENABLE"): value("NYK_IRQ_ENABLE_RESET"),
+            value("NYK_SHAPE"): value("NYK_SHAPE_RESET"),
+            value("NYK_SHAPE_OFFSET"): value("NYK_SHAPE_OFFSET_RESET"),
         }
         for e, address in enumerate(self.thresholds):
             self.reset[address] = value(f"NYK_THRESHOLD{e}_RESET")
@@ -277,7 +282,7 @@ def segment_registers(run, segment, report):
     return regmap, registers, writes, reads
 
 
-def predict_with_settings(run, segment, llr_trace, report, summary):
+def predict_with_settings(run, segment, llr_trace, report, summary, setting=None):
     """Receive prediction with HUNT_THRESHOLD and EARLY_STOP as they were written in time.
 
     EARLY_STOP is sampled when a frame's decoding starts, which is after the
@@ -289,11 +294,12 @@ def predict_with_settings(run, segment, llr_trace, report, summary):
     lift = run["lift"]
     regmap, registers, _, _ = segment_registers(run, segment, report)
     if registers is None:
-        return 6, receiver.predict(llr_trace, lift)
+        return 6, receiver.predict(llr_trace, lift, setting=setting)
     threshold = hunt_threshold_by_position(llr_trace, registers, regmap)
     config = registers.changes(regmap.config)
     values = {bool(v & regmap.early_stop_mask) for _, v in config}
-    runs = {value: receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=value)
+    runs = {value: receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=value,
+                                    setting=setting)
             for value in values}
     decided = {f.stamp: f.decided_cycle
                for f in receiver.frames(llr_trace, lift, threshold).closed()}

@@ -16,6 +16,7 @@ import code_table  # noqa: E402
 import est_check  # noqa: E402
 import input_check  # noqa: E402
 import loop_check  # noqa: E402
+import shape_check  # noqa: E402
 import tx_policy  # noqa: E402
 
 ALIGN_WORD = 0x4333BB8682D831EA
@@ -89,7 +90,8 @@ def load_run(run_dir):
     run["csr"] = by_segment(read_rows(os.path.join(run_dir, "csr.trc")), segments)
     run["peer"] = [{"index": int(r[0]), "start": int(r[1]), "end": int(r[2]), "rate": int(r[3]),
                     "next": int(r[4]), "countdown": int(r[5]), "request": int(r[6]),
-                    "fill": int(r[7]) != 0, "mode": r[8], "snr": float(r[9])}
+                    "fill": int(r[7]) != 0, "mode": r[8], "snr": float(r[9]),
+                    "shaped": len(r) > 10 and int(r[10]) != 0}
                    for r in read_rows(os.path.join(run_dir, "peer.trc"))]
     run["peer_info"] = {int(r[0]): [int(w, 16) for w in r[1:]]
                         for r in read_rows(os.path.join(run_dir, "peer_info.trc"))}
@@ -186,12 +188,14 @@ def stopped_decode(table, columns, want, seen, lift):
     flag = bool(seen["user"] >> 8 & 1)
     if lift >= FULL_LIFT or columns is None:
         return None
+    columns, channel = columns
     if seen["last"] != want["release"] or seen["user"] & 15 != want["rate"]:
         return None
     if iterations >= want["iterations"]:
         return None
     corrected = []
-    for _, state in decoder.decode_prefixes(table, columns.reshape(-1), want["rate"]):
+    for _, state in decoder.decode_prefixes(table, columns.reshape(-1), want["rate"],
+                                            reference=channel.reshape(-1)):
         if state.iterations > iterations:
             break
         if state.iterations < iterations or state.uncorrectable != flag:
@@ -210,7 +214,9 @@ def stopped_range(table, columns, want):
 
     iterations = set()
     corrected = set()
-    for _, state in decoder.decode_prefixes(table, columns.reshape(-1), want["rate"]):
+    columns, channel = columns
+    for _, state in decoder.decode_prefixes(table, columns.reshape(-1), want["rate"],
+                                            reference=channel.reshape(-1)):
         if state.iterations >= want["iterations"]:
             break
         iterations.add(int(state.iterations))
@@ -221,6 +227,23 @@ def stopped_range(table, columns, want):
             "corrected": (min(corrected), max(corrected))}
 
 
+def delivery_problems(want, seen):
+    """Differences of a delivered frame from the model's outcome."""
+    user = want["rate"] | (want["iterations"] << 4) | (int(want["uncorrectable"]) << 8)
+    words = words_of_bits(want["info_bits"], 64)
+    problems = []
+    if seen["last"] != want["release"]:
+        problems.append(f"tlast at {seen['last']}, expected {want['release']}")
+    if seen["user"] != user:
+        problems.append(f"tuser {seen['user']:03x}, expected {user:03x} (rate "
+                        f"{want['rate']}, {want['iterations']} iterations, "
+                        f"uncorrectable {int(want['uncorrectable'])})")
+    wrong = sum(1 for a, b in zip(words, seen["words"]) if a != b)
+    if wrong:
+        problems.append(f"{wrong} information beats differ")
+    return problems
+
+
 def check_receive(run, segment, report, summary):
     from nyk import code, receiver
 
@@ -229,17 +252,22 @@ def check_receive(run, segment, report, summary):
     last = last_global - base
     llr_trace = [(int(r[1]), [int(v) for v in r[2:18]]) for r in run["llr"][segment]]
     threshold, early_stop = segment_settings(run, segment, report)
+    setting = shape_check.segment_setting(run, segment, report)
     if run["case"].get("firmware", {}).get("settings_timeline"):
         threshold, predicted = check_firmware.predict_with_settings(run, segment, llr_trace, report,
-                                                                    summary)
+                                                                    summary, setting)
     else:
         predicted = receiver.predict(llr_trace, lift, hunt_threshold=threshold,
-                                     early_stop=early_stop)
+                                     early_stop=early_stop, setting=setting)
+    if run["case"].get("shape", {}).get("prior_probe") and setting is not None:
+        shape_check.prior_effect(llr_trace, lift, threshold, early_stop, setting, predicted,
+                                 summary)
     delivered = [p for p in predicted if not p["fill"]]
     due = [p for p in delivered if p["release"] <= last]
     got = info_frames_out(run["minfo"][segment], lift, report, segment, last)
-    transactions = receiver.frames(llr_trace, lift, hunt_threshold=threshold)
-    columns = {f.stamp: f.columns for f in transactions.closed()}
+    transactions = receiver.frames(llr_trace, lift, hunt_threshold=threshold, setting=setting)
+    run["test_cycles"] = [f.header_test for f in transactions.frames if f.header_test >= 0]
+    columns = {f.stamp: (f.columns, f.channel) for f in transactions.closed()}
     table = code.CodeTable(lift=lift)
 
     # STOPPED FRAMES
@@ -265,18 +293,18 @@ def check_receive(run, segment, report, summary):
             errors += 1
         else:
             want, seen = due[k], got[k]
-            user = want["rate"] | (want["iterations"] << 4) | (int(want["uncorrectable"]) << 8)
-            words = words_of_bits(want["info_bits"], 64)
-            problems = []
-            if seen["last"] != want["release"]:
-                problems.append(f"tlast at {seen['last']}, expected {want['release']}")
-            if seen["user"] != user:
-                problems.append(f"tuser {seen['user']:03x}, expected {user:03x} (rate "
-                                f"{want['rate']}, {want['iterations']} iterations, "
-                                f"uncorrectable {int(want['uncorrectable'])})")
-            wrong = sum(1 for a, b in zip(words, seen["words"]) if a != b)
-            if wrong:
-                problems.append(f"{wrong} information beats differ")
+            problems = delivery_problems(want, seen)
+            # A SHAPE write next to the header test leaves the frame's order open
+            for other in want.get("alternatives", []) if problems else []:
+                option = dict(want, **other)
+                if not delivery_problems(option, seen):
+                    want.update(other)
+                    problems = []
+                    summary["shape_open_frames"] = summary.get("shape_open_frames", 0) + 1
+                    report.note(f"seg {segment}: frame with stamp {want['stamp']} taken with "
+                                f"SHAPED {int(other['shaped'])} PRIOR {other['prior']}, which "
+                                "the write timing allows")
+                    break
             if problems:
                 stopped = stopped_decode(table, columns.get(want["stamp"]), want, seen, lift)
                 if stopped:
@@ -321,6 +349,10 @@ def check_receive(run, segment, report, summary):
     summary["iterations"] = summary.get("iterations", []) + [p["iterations"] for p in outcomes]
     summary["stopped"] = summary.get("stopped", 0) + sum(1 for p in due if p["stopped"])
     summary["rates_rx"] = sorted(set(summary.get("rates_rx", [])) | {p["rate"] for p in due})
+    summary["shaped_delivered"] = summary.get("shaped_delivered", 0) + sum(
+        1 for p in due if p["shaped"])
+    summary["rates_rx_shaped"] = sorted(set(summary.get("rates_rx_shaped", [])) |
+                                        {p["rate"] for p in due if p["shaped"]})
     summary["peer_matched"] = summary.get("peer_matched", 0) + matched
     summary["locks_lost"] = summary.get("locks_lost", 0) + sum(
         1 for e in transactions.events if e["kind"] == "lock_lost")
@@ -400,8 +432,11 @@ def framing(rows, lift):
     return frames, len(errors), errors
 
 
-def parse_line(rows, lift, shifts, report, segment):
-    """Cut the m_code beats into frames and check each one on its own."""
+def parse_line(rows, lift, shifts, report, segment, setting=None):
+    """Cut the m_code beats into frames and check each one on its own.
+
+    A data frame is read in the order that SHAPE.SHAPED gives at its decision.
+    """
     from nyk import encoder, header
 
     beats = [(int(r[1]), int(r[2], 16)) for r in rows]
@@ -438,11 +473,18 @@ def parse_line(rows, lift, shifts, report, segment):
         if cycles != list(range(start, start + count)):
             report.fail(f"seg {segment}: line frame at {start} is not in consecutive cycles")
         line = bits_of_words([b for _, b in beats[k:k + count]], 16)
-        word = line[128:] ^ header.scrambler_bits(len(line) - 128)
+        shaped = not fill and setting is not None and setting.transmit(start)
+        word = shape_check.unshaped_word(line, lift, e, shaped)
         weight = syndrome_weight(word, e, lift, shifts)
-        if weight:
+        if weight and not fill and \
+                not syndrome_weight(shape_check.unshaped_word(line, lift, e, not shaped), e, lift,
+                                    shifts):
+            report.fail(f"seg {segment}: data frame at {start} (rate {e}) is sent in the "
+                        f"{'standard' if shaped else 'shaped'} order, SHAPED at its decision "
+                        f"is {int(shaped)}")
+        elif weight:
             report.fail(f"seg {segment}: line frame at {start} (rate {e}) has syndrome weight "
-                        f"{weight}")
+                        f"{weight}" + (" in the shaped order" if shaped else ""))
         info = word[:24 * lift]
         if fill and not np.array_equal(info, fill_source.payload(lift)):
             report.fail(f"seg {segment}: fill frame at {start} does not carry the next "
@@ -450,7 +492,7 @@ def parse_line(rows, lift, shifts, report, segment):
         frames.append({"start": start, "rate": e, "next": control["next"],
                        "countdown": control["countdown"], "request": control["request"],
                        "fill": fill, "words": words_of_bits(info, 64),
-                       "end": start + count - 1})
+                       "end": start + count - 1, "shaped": shaped, "checked": not weight})
         k += count
     return frames
 
@@ -472,7 +514,8 @@ def check_transmit(run, segment, report, summary, shifts, events):
     lift = run["lift"]
     base, last_global = segment_span(run, segment)
     last = last_global - base
-    frames = parse_line(run["mcode"][segment], lift, shifts, report, segment)
+    setting = shape_check.segment_setting(run, segment, report)
+    frames = parse_line(run["mcode"][segment], lift, shifts, report, segment, setting)
     expected, framing_errors, _ = framing(run["sinfo"][segment], lift)
     summary["framing_errors"] = summary.get("framing_errors", 0) + framing_errors
 
@@ -519,6 +562,14 @@ def check_transmit(run, segment, report, summary, shifts, events):
                         f"{want['complete']}) was never sent")
             break
     summary["data_sent"] = summary.get("data_sent", 0) + sent
+    if setting is not None and run.get("test_cycles") is not None:
+        shape_check.write_positions(setting, run["test_cycles"], [f["start"] for f in frames],
+                                    summary)
+    summary["shaped_sent"] = summary.get("shaped_sent", 0) + sum(1 for f in frames if f["shaped"])
+    summary["shaped_codewords"] = summary.get("shaped_codewords", 0) + sum(
+        1 for f in frames if f["shaped"] and f["checked"])
+    summary["rates_tx_shaped"] = sorted(set(summary.get("rates_tx_shaped", [])) |
+                                        {f["rate"] for f in frames if f["shaped"]})
     summary["fill_sent"] = summary.get("fill_sent", 0) + sum(1 for f in frames if f["fill"])
     summary["rates_tx"] = sorted(set(summary.get("rates_tx", [])) | {f["rate"] for f in frames})
     summary.setdefault("rates_tx_by_segment", {})[str(segment)] = sorted({f["rate"] for f in frames})
@@ -1072,7 +1123,7 @@ def main():
             if summary.get(key[4:], 0) > wanted:
                 report.fail(f"{key[4:]} is {summary.get(key[4:], 0)}, the scenario allows at "
                             f"most {wanted}")
-        elif key in ("rates_rx", "rates_tx", "reset_phases"):
+        elif key in ("rates_rx", "rates_tx", "reset_phases", "rates_rx_shaped", "rates_tx_shaped"):
             if not set(wanted) <= set(summary.get(key, [])):
                 report.fail(f"{key} {summary.get(key)} lacks {wanted}")
         elif key == "rates_tx_by_segment":

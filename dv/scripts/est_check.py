@@ -4,6 +4,7 @@ import os
 
 import numpy as np
 
+import shape_check
 import tx_policy
 from nyk import estimator
 
@@ -186,9 +187,11 @@ def observations(csr_rows, read_cycles, line_frames):
 class Observer:
     """ESTIMATE (value, valid) and our request, built as far as needed."""
 
-    def __init__(self, windows, falls, running, lift, committed):
+    def __init__(self, windows, falls, running, lift, committed, setting=None):
         self.running = running
         self.committed = committed
+        self.setting = setting
+        self.offsets = []
         self.model = estimator.Estimator(lift)
         self.estimate = Sequence((0, 0))
         self.request = Sequence(REQUEST_UNLOCKED)
@@ -215,9 +218,14 @@ class Observer:
             counts = self.running[high] - self.running[low]
             histogram = [counts[:MAGNITUDES].tolist(), counts[MAGNITUDES:].tolist()]
             result = None
+            # SHAPED and OFFSET are sampled when the estimate is formed
+            offset = None
+            if self.setting is not None:
+                offset = self.setting.estimate_offset(earliest - 1 + UPDATE_DELAY)
             if high - low < estimator.BEAT_LIMIT:
-                result = self.model.frame(histogram)
+                result = self.model.frame(histogram, offset)
             self.estimates.append(result)
+            self.offsets.append(offset)
             if result is None:
                 continue
             table = table_at(self.committed, earliest - 1 + UPDATE_DELAY)
@@ -271,17 +279,31 @@ def compare(observer, reads, requests):
 
 
 def true_snr(run, segment_base, windows):
-    """Es/N0 of the frame whose last beat closes each window, None when unknown."""
+    """Es/N0 of the frame whose last beat closes each window, None when unknown, and
+    whether that frame was shaped.
+
+    A shaped frame's Es/N0 lies below the channel's, which is that of the
+    uniform grid, by the composition's energy offset.
+    """
     if run["case"].get("mode") == "loopback":
         value = run["case"].get("chan", {}).get("loopback_snr")
-        return [value for _ in windows]
-    ends = {p["end"] - segment_base: p["snr"] if p["mode"] == "normal" else None
-            for p in run["peer"]}
-    out = []
+        if run["case"].get("shape"):
+            value = None
+        return [value for _ in windows], [False for _ in windows]
+    truth = []
+    shaped = []
     for low_cycle, high_cycle in windows:
-        found = [snr for end, snr in ends.items() if low_cycle <= end <= high_cycle]
-        out.append(found[-1] if len(found) == 1 else None)
-    return out
+        found = [p for p in run["peer"] if low_cycle <= p["end"] - segment_base <= high_cycle]
+        if len(found) != 1 or found[0]["mode"] != "normal":
+            truth.append(None)
+            shaped.append(False)
+            continue
+        snr = found[0]["snr"]
+        if found[0]["shaped"]:
+            snr -= shape_check.offset_db(run["case"])
+        truth.append(snr)
+        shaped.append(found[0]["shaped"])
+    return truth, shaped
 
 
 def check_estimator(run, segment, segment_base, transactions, line_frames, report, summary):
@@ -312,13 +334,14 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
                     "so the estimator cannot be modelled")
         return
     lane_class, committed = register_history(csr_rows, effects)
+    setting = shape_check.segment_setting(run, segment, report)
     running = beat_histograms(beat_cycles, llr, lane_class)
 
     # WINDOWS AND COMPARISON
     periods = lock_periods(transactions.events)
     windows, ignored = estimate_windows(close_pulses(transactions), periods, beat_cycles)
     falls = [end for _, end in periods if end is not None]
-    observer = Observer(windows, falls, running, lift, committed)
+    observer = Observer(windows, falls, running, lift, committed, setting)
     mismatches, counts = compare(observer, reads, requests)
     estimates = observer.finish()
     if mismatches:
@@ -331,10 +354,12 @@ def check_estimator(run, segment, segment_base, transactions, line_frames, repor
     settle = run["case"].get("estimate_settle", 32)
     spans = [(int(beat_cycles[low]) if low < len(beat_cycles) else 0,
               int(beat_cycles[high - 1]) if high > low else 0) for low, high, _ in windows]
-    truth = true_snr(run, segment_base, spans)
+    truth, shaped = true_snr(run, segment_base, spans)
+    # A shaped frame is scored only with the offset applied, and a uniform one only without
     errors = [abs(estimator.to_signed16(value) / 256.0 - snr)
               for k, (value, snr) in enumerate(zip(estimates, truth))
-              if k >= settle and value is not None and snr is not None]
+              if k >= settle and value is not None and snr is not None
+              and (observer.offsets[k] is not None) == bool(shaped[k])]
     summary["estimates_modelled"] = summary.get("estimates_modelled", 0) + sum(
         1 for v in estimates if v is not None)
     summary["pulses_ignored"] = summary.get("pulses_ignored", 0) + ignored

@@ -156,7 +156,8 @@ def scenario_lines(case):
                     lines.append(f"{section}.{key} " + " ".join(str(f) for f in fields))
             else:
                 lines.append(f"{section}.{key} {value}")
-    firmware = list(case.get("fw", []))
+    lines += shape_lines(case)
+    firmware = list(case.get("fw", [])) + shape_writes(case)
     for cycle in case.get("counters", []):
         firmware.append([cycle, "write", "050", "00000001", "f", 0])
         for address in range(0x100, 0x13C, 4):
@@ -185,6 +186,58 @@ def scenario_lines(case):
             item[3:] = [f"{header.resolve(f):x}" for f in item[3:]]
         lines.append("rst " + " ".join(str(f) for f in item))
     return lines
+
+
+def shape_settings(case):
+    """Weight, prior and offset of a shaped case, the prior and offset from the composition."""
+    shaped = case.get("shape")
+    if not shaped:
+        return None
+    from nyk import shape
+    lift = case.get("lift", 32)
+    weight = shaped["weight"]
+    length = lift // 2
+    prior = shaped.get("prior", shape.ideal_prior(weight, length))
+    offset = shaped.get("offset", shape.energy_offset(weight, length))
+    return weight, prior, offset
+
+
+def shape_lines(case):
+    """Constant-composition payloads of the peer and the source, and the peer's order."""
+    settings = shape_settings(case)
+    if settings is None:
+        return []
+    shaped = case["shape"]
+    lines = [f"peer.shape_weight {settings[0]}"]
+    if shaped.get("source", True):
+        lines.append(f"src.shape_weight {settings[0]}")
+    for frame, value in shaped.get("peer", [[0, 1]]):
+        lines.append(f"peer.shaped {frame} {value}")
+    return lines
+
+
+def shape_writes(case):
+    """SHAPE and SHAPE_OFFSET written through the firmware model.
+
+    Each item of writes is [cycle, SHAPED] or [cycle, SHAPED, PRIOR, OFFSET].
+    SHAPE is written at the cycle, and SHAPE_OFFSET 10 cycles before it by
+    the first item and by every item that gives an offset. The default is
+    [[20, 1]].
+    """
+    settings = shape_settings(case)
+    if settings is None:
+        return []
+    _, prior, offset = settings
+    kind = "wx" if case["shape"].get("exact") else "write"
+    out = []
+    for index, item in enumerate(case["shape"].get("writes", [[20, 1]])):
+        cycle, shaped = item[0], item[1]
+        value_prior = item[2] if len(item) > 2 else prior
+        if index == 0 or len(item) > 3:
+            value_offset = item[3] if len(item) > 3 else offset
+            out.append([cycle - 10, kind, "058", f"{value_offset & 0xFFFF:08x}", "f", 0])
+        out.append([cycle, kind, "054", f"{shaped & 1 | (value_prior & 0x1F) << 8:08x}", "f", 0])
+    return out
 
 
 def header_names(case):

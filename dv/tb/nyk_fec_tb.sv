@@ -258,9 +258,9 @@ module nyk_fec_tb #(
         start++;
       end
 
-      $fdisplay(fd_peer, "%0d %0d %0d %0d %0d %0d %0d %0d %s %0.3f", frame.index, start,
+      $fdisplay(fd_peer, "%0d %0d %0d %0d %0d %0d %0d %0d %s %0.3f %0d", frame.index, start,
                 start + beats - 1, frame.rate, frame.next_rate, frame.countdown,
-                frame.request, frame.fill, frame.mode, channel.esn0_db);
+                frame.request, frame.fill, frame.mode, channel.esn0_db, frame.shaped);
       $fwrite(fd_peer_info, "%0d", frame.index);
       for (int w = 0; w < info_beats(LIFT); w++) begin
         bit [63:0] word;
@@ -1243,6 +1243,11 @@ module nyk_fec_tb #(
       aim_at[frame] = value;
     end
     aim_step = scenario.get_int("peer.aim_step", 200);
+    scenario.select("peer.shaped", items);
+    foreach (items[k]) begin
+      void'($sscanf(items[k], "peer.shaped %d %d", frame, value));
+      peer.shaped_at[frame] = 1'(value);
+    end
     scenario.select("peer.fill", items);
     foreach (items[k]) begin
       void'($sscanf(items[k], "peer.fill %d %d %d", frame, count, value));
@@ -1323,6 +1328,8 @@ module nyk_fec_tb #(
     peer.request = scenario.get_int("peer.start_request", 8);
     peer.fill_sequence = scenario.get_int("peer.fill_sequence", 0) != 0;
     peer_follow = scenario.get_int("peer.follow", 0) != 0;
+    peer.shape_weight = scenario.get_int("peer.shape_weight", 0);
+    source.shape_weight = scenario.get_int("src.shape_weight", 0);
     load_peer_schedule();
     load_source();
 

@@ -8,6 +8,7 @@ package nyk_tb_pkg;
   localparam int CoreCols = 28;
   localparam int ExtMax = 8;
   localparam int HeaderBits = 128;
+  localparam int AmplitudeCols = 14;
   localparam int CoreParityMax = 4 * 256;
   localparam bit [63:0] AlignWord = 64'h4333_BB86_82D8_31EA;
 
@@ -75,6 +76,29 @@ package nyk_tb_pkg;
       longint unsigned value;
       value = next() >> 11;
       return (real'(value) + 0.5) / 9007199254740992.0;
+    endfunction
+
+    // Information columns 0..13 in blocks of Z/2 bits with exactly weight
+    // ones each, the other columns uniform.
+    function void shaped_info(int lift, int weight, ref bit info[]);
+      int length;
+      int order[];
+      int pick;
+      int swap;
+      length = lift / 2;
+      order = new[length];
+      foreach (info[k]) info[k] = 1'b0;
+      for (int base = 0; base < AmplitudeCols * lift; base += length) begin
+        foreach (order[k]) order[k] = k;
+        for (int k = 0; k < weight; k++) begin
+          pick = k + below(length - k);
+          swap = order[k];
+          order[k] = order[pick];
+          order[pick] = swap;
+          info[base+order[k]] = 1'b1;
+        end
+      end
+      for (int k = AmplitudeCols * lift; k < InfoCols * lift; k++) info[k] = 1'(next() >> 63);
     endfunction
 
     function bit chance(real probability);
@@ -320,6 +344,7 @@ package nyk_tb_pkg;
     int countdown;
     int request;
     bit fill;
+    bit shaped;
     bit [31:0] word;
     string mode;
     bit info[];
@@ -327,12 +352,30 @@ package nyk_tb_pkg;
     bit [15:0] beats[$];
   endclass
 
+  // SHAPED LINE ORDER
+  // Codeword bit sent at payload position n of a shaped data frame, and
+  // whether that position is an unscrambled amplitude lane.
+  function automatic int shaped_source(int n, int lift, output bit amplitude);
+    int beat;
+    int lane;
+    amplitude = 1'b0;
+    if (n >= CoreCols * lift) return n;
+    beat = n / 16;
+    lane = n % 16;
+    amplitude = lane[0];
+    return (lane[0] ? 0 : AmplitudeCols * lift) + 8 * beat + lane / 2;
+  endfunction
+
   function automatic void build_line(nyk_code code, nyk_frame frame);
     bit codeword[];
     bit [14:0] state;
     bit pn;
+    bit amplitude;
+    bit shaped;
     int code_bits;
+    int source;
     code_bits = (CoreCols + frame.rate) * code.lift;
+    shaped = frame.shaped && !frame.fill;
     code.encode(frame.info, codeword);
     frame.line = new[HeaderBits + code_bits];
     for (int j = 0; j < 64; j++) frame.line[j] = AlignWord[j] ^ frame.fill;
@@ -346,7 +389,10 @@ package nyk_tb_pkg;
     for (int n = 0; n < code_bits; n++) begin
       pn = state[14] ^ state[13];
       state = {state[13:0], pn};
-      frame.line[HeaderBits+n] = codeword[n] ^ pn;
+      source = n;
+      amplitude = 1'b0;
+      if (shaped) source = shaped_source(n, code.lift, amplitude);
+      frame.line[HeaderBits+n] = codeword[source] ^ (pn & !amplitude);
     end
 
     frame.beats.delete();
@@ -378,6 +424,9 @@ package nyk_tb_pkg;
     string mode_at[int];
     bit fill_sequence;
     bit [22:0] fill_state;
+    int shape_weight;
+    bit shaped;
+    bit shaped_at[int];
 
     function new(nyk_code table_code, longint unsigned seed);
       code = table_code;
@@ -393,6 +442,8 @@ package nyk_tb_pkg;
       frame_count = 0;
       fill_sequence = 1'b0;
       fill_state = 23'h7F_FFFF;
+      shape_weight = 0;
+      shaped = 1'b0;
     endfunction
 
     // FILL SEQUENCE
@@ -446,9 +497,12 @@ package nyk_tb_pkg;
       if (fill_at.exists(frame_count)) frame.fill = fill_at[frame_count];
       else frame.fill = rng.chance(fill_probability);
       frame.mode = mode_at.exists(frame_count) ? mode_at[frame_count] : "normal";
+      if (shaped_at.exists(frame_count)) shaped = shaped_at[frame_count];
+      frame.shaped = shaped && !frame.fill;
 
       frame.info = new[InfoCols * lift];
-      foreach (frame.info[k]) frame.info[k] = frame.fill ? 1'b0 : 1'(rng.next() >> 63);
+      if (!frame.fill && shape_weight > 0) rng.shaped_info(lift, shape_weight, frame.info);
+      else foreach (frame.info[k]) frame.info[k] = frame.fill ? 1'b0 : 1'(rng.next() >> 63);
       if (frame.fill && fill_sequence) next_fill(frame.info);
       build_line(code, frame);
       frame_count++;
@@ -526,22 +580,33 @@ package nyk_tb_pkg;
   class nyk_info_source;
     nyk_rng rng;
     int lift;
+    int shape_weight;
     nyk_info_beat beats[$];
 
     function new(int lift_size, longint unsigned seed);
       lift = lift_size;
       rng = new(seed);
+      shape_weight = 0;
     endfunction
 
     // error: "none", "early" (tlast on beat `position`), "missing" (no tlast)
     function void add_frame(string error, int position);
       nyk_info_beat item;
       int count;
+      bit info[];
       count = info_beats(lift);
       if (error == "early") count = position + 1;
+      if (shape_weight > 0) begin
+        info = new[InfoCols * lift];
+        rng.shaped_info(lift, shape_weight, info);
+      end
       for (int k = 0; k < count; k++) begin
         item = new;
-        item.data = rng.next();
+        if (shape_weight > 0) begin
+          for (int j = 0; j < 64; j++) item.data[j] = info[(64*k+j)%(InfoCols*lift)];
+        end else begin
+          item.data = rng.next();
+        end
         item.last = (k == count - 1) && (error != "missing");
         beats.push_back(item);
       end

@@ -68,6 +68,7 @@ class Frame:
     outcome: str = ""     # closed, spaced, lock_lost, speculative, open
     columns: np.ndarray = None
     channel: np.ndarray = None    # columns without the prior, for the corrected bits
+    header_test: int = -1     # test cycle of the frame's own header, -1 past the trace
     options: list = None  # (SHAPED, PRIOR) the frame can take, the first one modelled
     variants: dict = None  # columns and channel of each option
 
@@ -329,6 +330,7 @@ class _Receiver:
         frame.fill = self.stream.fill(position)
         frame.options = [(False, 0)]
         test = self.stream.test_cycle(position)
+        frame.header_test = -1 if test is None else test
         if self.setting is not None and not frame.fill:
             if test is None:
                 test = int(self.stream.cycles[-1])
