@@ -58,8 +58,8 @@ def install(receiver, notes):
     """Wrap the model's frame list so that every later use sees the drops."""
     original = receiver.frames
 
-    def frames(llr_trace, lift, hunt_threshold=6, guard=True):
-        result = original(llr_trace, lift, hunt_threshold, guard=False)
+    def frames(llr_trace, lift, hunt_threshold=6, guard=True, setting=None):
+        result = original(llr_trace, lift, hunt_threshold, guard=False, setting=setting)
         if guard:
             notes.extend(mark_drops(result, receiver))
         return result
