@@ -79,6 +79,8 @@ model:
 accuracy:
 	$(PYTHON) model/accuracy.py
 	$(PYTHON) model/est_accuracy.py
+	for w in 28 37 46; do for e in 8 0; do \
+	  $(PYTHON) model/est_accuracy.py --shaped $$w --rate $$e --frames 100 || exit 1; done; done
 	$(PYTHON) model/cpr_accuracy.py
 
 synth:
