@@ -16,6 +16,7 @@ module nyk_buf #(
     input  wire [  `NYK_BUF_ID_W-1:0] col_buffer,
     input  wire [     `NYK_COL_W-1:0] col_index,
     input  wire [`NYK_LLR_W*LIFT-1:0] col_llr,
+    input  wire [           LIFT-1:0] col_hard,
     input  wire                       close_valid,
     input  wire [  `NYK_BUF_ID_W-1:0] close_buffer,
     input  wire [    `NYK_RATE_W-1:0] close_rate,
@@ -557,7 +558,7 @@ module nyk_buf #(
 
   // SYNC COLUMN FORMAT
   reg     [POST_W-1:0] sync_post;
-  reg     [  LIFT-1:0] sync_hard;
+  wire    [  LIFT-1:0] sync_hard = col_hard;  // channel decisions without the prior
   integer              lane_index;
 
   always @(*) begin
@@ -566,8 +567,6 @@ module nyk_buf #(
         {(`NYK_POST_W - LLR_W) {col_llr[lane_index*LLR_W+LLR_W-1]}},
         col_llr[lane_index*LLR_W+:LLR_W]
       };
-      sync_hard[lane_index] = col_llr[lane_index*LLR_W+LLR_W-1] |
-          (col_llr[lane_index*LLR_W+:LLR_W] == {LLR_W{1'b0}});
     end
   end
 

@@ -4,65 +4,68 @@
 module nyk_csr #(
     parameter LIFT = `NYK_LIFT
 ) (
-    input  wire                       clk,
-    input  wire                       rst,
+    input  wire                          clk,
+    input  wire                          rst,
     // AXI4-Lite
-    input  wire [               11:0] s_axil_awaddr,
-    input  wire [                2:0] s_axil_awprot,
-    input  wire                       s_axil_awvalid,
-    output wire                       s_axil_awready,
-    input  wire [               31:0] s_axil_wdata,
-    input  wire [                3:0] s_axil_wstrb,
-    input  wire                       s_axil_wvalid,
-    output wire                       s_axil_wready,
-    output wire [                1:0] s_axil_bresp,
-    output wire                       s_axil_bvalid,
-    input  wire                       s_axil_bready,
-    input  wire [               11:0] s_axil_araddr,
-    input  wire [                2:0] s_axil_arprot,
-    input  wire                       s_axil_arvalid,
-    output wire                       s_axil_arready,
-    output wire [               31:0] s_axil_rdata,
-    output wire [                1:0] s_axil_rresp,
-    output wire                       s_axil_rvalid,
-    input  wire                       s_axil_rready,
-    output wire                       irq,
+    input  wire [                  11:0] s_axil_awaddr,
+    input  wire [                   2:0] s_axil_awprot,
+    input  wire                          s_axil_awvalid,
+    output wire                          s_axil_awready,
+    input  wire [                  31:0] s_axil_wdata,
+    input  wire [                   3:0] s_axil_wstrb,
+    input  wire                          s_axil_wvalid,
+    output wire                          s_axil_wready,
+    output wire [                   1:0] s_axil_bresp,
+    output wire                          s_axil_bvalid,
+    input  wire                          s_axil_bready,
+    input  wire [                  11:0] s_axil_araddr,
+    input  wire [                   2:0] s_axil_arprot,
+    input  wire                          s_axil_arvalid,
+    output wire                          s_axil_arready,
+    output wire [                  31:0] s_axil_rdata,
+    output wire [                   1:0] s_axil_rresp,
+    output wire                          s_axil_rvalid,
+    input  wire                          s_axil_rready,
+    output wire                          irq,
     // Configuration
-    output wire                       cfg_forced,
-    output wire [    `NYK_RATE_W-1:0] cfg_forced_rate,
-    output wire                       cfg_early_stop,
-    output wire [                4:0] cfg_hunt_threshold,
-    output wire [               15:0] cfg_lane_class,
-    output wire [`NYK_EXT_MAX*16-1:0] cfg_threshold,
-    output wire [               15:0] cfg_hysteresis,
+    output wire                          cfg_forced,
+    output wire [       `NYK_RATE_W-1:0] cfg_forced_rate,
+    output wire                          cfg_early_stop,
+    output wire [                   4:0] cfg_hunt_threshold,
+    output wire [                  15:0] cfg_lane_class,
+    output wire [   `NYK_EXT_MAX*16-1:0] cfg_threshold,
+    output wire [                  15:0] cfg_hysteresis,
+    output wire                          cfg_shaped,
+    output wire [`NYK_SHAPE_PRIOR_W-1:0] cfg_prior,
+    output wire [                  15:0] cfg_shape_offset,
     // Status
-    input  wire                       rx_locked,
-    input  wire [    `NYK_RATE_W-1:0] rx_rate,
-    input  wire [    `NYK_RATE_W-1:0] tx_rate,
-    input  wire [    `NYK_RATE_W-1:0] tx_next,
-    input  wire                       tx_pending,
-    input  wire [    `NYK_RATE_W-1:0] peer_request,
-    input  wire [    `NYK_RATE_W-1:0] our_request,
-    input  wire [               15:0] estimate,
-    input  wire                       estimate_valid,
+    input  wire                          rx_locked,
+    input  wire [       `NYK_RATE_W-1:0] rx_rate,
+    input  wire [       `NYK_RATE_W-1:0] tx_rate,
+    input  wire [       `NYK_RATE_W-1:0] tx_next,
+    input  wire                          tx_pending,
+    input  wire [       `NYK_RATE_W-1:0] peer_request,
+    input  wire [       `NYK_RATE_W-1:0] our_request,
+    input  wire [                  15:0] estimate,
+    input  wire                          estimate_valid,
     // Events
-    input  wire                       ev_frame_sent,
-    input  wire                       ev_fill_sent,
-    input  wire                       ev_framing_error,
-    input  wire                       ev_cw_failed,
-    input  wire                       ev_header_missed,
-    input  wire                       ev_lock_lost,
-    input  wire                       ev_rx_rate_change,
-    input  wire                       ev_frame_received,
-    input  wire                       ev_fill_received,
-    input  wire                       ev_frame_dropped,
-    input  wire                       ev_frame_stopped,
-    input  wire                       ev_frame_delivered,
-    input  wire                       ev_frame_uncorrectable,
-    input  wire                       check_done,
-    input  wire [               13:0] check_corrected,
-    input  wire [               13:0] check_bits,
-    input  wire [    `NYK_ITER_W-1:0] check_iterations
+    input  wire                          ev_frame_sent,
+    input  wire                          ev_fill_sent,
+    input  wire                          ev_framing_error,
+    input  wire                          ev_cw_failed,
+    input  wire                          ev_header_missed,
+    input  wire                          ev_lock_lost,
+    input  wire                          ev_rx_rate_change,
+    input  wire                          ev_frame_received,
+    input  wire                          ev_fill_received,
+    input  wire                          ev_frame_dropped,
+    input  wire                          ev_frame_stopped,
+    input  wire                          ev_frame_delivered,
+    input  wire                          ev_frame_uncorrectable,
+    input  wire                          check_done,
+    input  wire [                  13:0] check_corrected,
+    input  wire [                  13:0] check_bits,
+    input  wire [       `NYK_ITER_W-1:0] check_iterations
 );
 
   // REGISTER MAP (word addresses)
@@ -79,6 +82,8 @@ module nyk_csr #(
   localparam [WORD_W-1:0] WORD_IRQ_STATUS = 10'h012;
   localparam [WORD_W-1:0] WORD_IRQ_ENABLE = 10'h013;
   localparam [WORD_W-1:0] WORD_COUNTER_CONTROL = 10'h014;
+  localparam [WORD_W-1:0] WORD_SHAPE = 10'h015;
+  localparam [WORD_W-1:0] WORD_SHAPE_OFFSET = 10'h016;
   localparam [WORD_W-1:0] WORD_COUNTERS = 10'h040;
   localparam [WORD_W-1:0] WORD_COUNTERS_END = 10'h04F;
 
@@ -135,6 +140,9 @@ module nyk_csr #(
   reg [15:0] threshold_reg[0:THRESHOLDS-1];
   reg [15:0] hysteresis_shadow_reg;
   reg [15:0] hysteresis_reg;
+  reg shaped_reg;
+  reg [`NYK_SHAPE_PRIOR_W-1:0] prior_reg;
+  reg [15:0] shape_offset_reg;
   reg [EVENTS-1:0] irq_status_reg;
   reg [EVENTS-1:0] irq_enable_reg;
   reg irq_reg;
@@ -172,7 +180,7 @@ module nyk_csr #(
     case (aw_word_reg)
       WORD_ID, WORD_STATUS, WORD_ESTIMATE: write_read_only = 1'b1;
       WORD_CONFIG, WORD_SYNC_CONFIG, WORD_EST_CONFIG, WORD_HYSTERESIS, WORD_TABLE_COMMIT,
-      WORD_IRQ_STATUS, WORD_IRQ_ENABLE, WORD_COUNTER_CONTROL:
+      WORD_IRQ_STATUS, WORD_IRQ_ENABLE, WORD_COUNTER_CONTROL, WORD_SHAPE, WORD_SHAPE_OFFSET:
       write_mapped = 1'b1;
       default: begin
         write_mapped    = threshold_word || counter_word;
@@ -239,6 +247,9 @@ module nyk_csr #(
       hysteresis_shadow_reg <= 16'h0080;
       hysteresis_reg        <= 16'h0080;
       irq_enable_reg        <= {EVENTS{1'b0}};
+      shaped_reg            <= 1'b0;
+      prior_reg             <= {`NYK_SHAPE_PRIOR_W{1'b0}};
+      shape_offset_reg      <= 16'd0;
       for (index = 0; index < THRESHOLDS; index = index + 1) begin
         threshold_shadow_reg[index] <= THRESHOLD_RESET[index*16+:16];
         threshold_reg[index]        <= THRESHOLD_RESET[index*16+:16];
@@ -265,6 +276,14 @@ module nyk_csr #(
           WORD_IRQ_ENABLE: begin
             if (w_strb_reg[0]) irq_enable_reg <= w_data_reg[EVENTS-1:0];
           end
+          WORD_SHAPE: begin
+            if (w_strb_reg[0]) shaped_reg <= w_data_reg[0];
+            if (w_strb_reg[1]) prior_reg <= w_data_reg[8+:`NYK_SHAPE_PRIOR_W];
+          end
+          WORD_SHAPE_OFFSET: begin
+            if (w_strb_reg[0]) shape_offset_reg[7:0] <= w_data_reg[7:0];
+            if (w_strb_reg[1]) shape_offset_reg[15:8] <= w_data_reg[15:8];
+          end
           default: begin
             if (threshold_word) begin
               if (w_strb_reg[0]) threshold_shadow_reg[aw_word_reg[2:0]][7:0] <= w_data_reg[7:0];
@@ -288,6 +307,9 @@ module nyk_csr #(
   assign cfg_hunt_threshold = hunt_threshold_reg;
   assign cfg_lane_class     = lane_class_reg;
   assign cfg_hysteresis     = hysteresis_reg;
+  assign cfg_shaped         = shaped_reg;
+  assign cfg_prior          = prior_reg;
+  assign cfg_shape_offset   = shape_offset_reg;
 
   genvar rate;
   generate
@@ -414,6 +436,8 @@ module nyk_csr #(
       WORD_TABLE_COMMIT, WORD_COUNTER_CONTROL: read_value = 32'd0;
       WORD_IRQ_STATUS: read_value = {{(32 - EVENTS) {1'b0}}, irq_status_reg};
       WORD_IRQ_ENABLE: read_value = {{(32 - EVENTS) {1'b0}}, irq_enable_reg};
+      WORD_SHAPE: read_value = {19'd0, prior_reg, 7'd0, shaped_reg};
+      WORD_SHAPE_OFFSET: read_value = {16'd0, shape_offset_reg};
       default: begin
         read_mapped = read_threshold || read_counter;
         if (read_threshold) read_value = {16'd0, threshold_shadow_reg[ar_word_reg[2:0]]};

@@ -233,6 +233,8 @@
 // SHAPED LINE ORDER OF THE CODEC
 `define NYK_SHAPE_PRIOR_W 5      // signed prior on shaped LLRs
 `define NYK_SHAPE_INFO_COLS 14   // information columns on the amplitude lanes
+`define NYK_SHAPE_HALF_W 8       // bits of each stream in a beat
+`define NYK_SHAPE_AMPLITUDE_LANES 16'hAAAA
 
 // DISTRIBUTION MATCHER: BLOCKS AND ARITHMETIC
 `define NYK_DM_BLOCKS 28         // matcher blocks of N = LIFT/2 bits per frame

@@ -19,6 +19,7 @@ module nyk_enc #(
     input  wire [`NYK_RATE_W-1:0] cfg_forced_rate,
     input  wire [`NYK_RATE_W-1:0] peer_request,
     input  wire [`NYK_RATE_W-1:0] our_request,
+    input  wire                   cfg_shaped,
     // Status and events
     output wire [`NYK_RATE_W-1:0] tx_rate,
     output wire [`NYK_RATE_W-1:0] tx_next,
@@ -154,6 +155,7 @@ module nyk_enc #(
       .cfg_forced_rate (cfg_forced_rate),
       .peer_request    (peer_request),
       .our_request     (our_request),
+      .cfg_shaped      (cfg_shaped),
       .send_ready      (slot_state_reg[send_slot] == SLOT_READY),
       .send_slot       (send_slot),
       .take            (take),

@@ -11,6 +11,7 @@ module nyk_enc_line #(
     input  wire [                              `NYK_RATE_W-1:0] cfg_forced_rate,
     input  wire [                              `NYK_RATE_W-1:0] peer_request,
     input  wire [                              `NYK_RATE_W-1:0] our_request,
+    input  wire                                                 cfg_shaped,
     // Double buffer
     input  wire                                                 send_ready,
     output reg                                                  send_slot,
@@ -56,6 +57,20 @@ module nyk_enc_line #(
   localparam [BEAT_W-1:0] PERIOD_LAST_BASE = PERIOD_LAST_INT[BEAT_W-1:0];
   localparam [BEAT_W-1:0] LINE_LAST_BEAT = 3;  // last line cycle of the previous frame
 
+  // SHAPED GEOMETRY
+  localparam HALF_W = `NYK_SHAPE_HALF_W;
+  localparam STREAM_BEAT_W = WORD_BEAT_W + 1;  // beats of one store word in a stream
+  localparam SIGN_COLUMN_BEAT_W = COLUMN_BEAT_W + 1;
+  localparam integer SHAPED_BEATS_INT = `NYK_CORE_COLS * COLUMN_BEATS;
+  localparam integer SIGN_INFO_BEATS_INT =
+      2 * (`NYK_INFO_COLS - `NYK_SHAPE_INFO_COLS) * COLUMN_BEATS;
+  localparam integer AMPLITUDE_WORDS_INT = `NYK_SHAPE_INFO_COLS * LIFT / WORD_W;
+  localparam [BEAT_W-1:0] SHAPED_BEATS = SHAPED_BEATS_INT[BEAT_W-1:0];
+  localparam [BEAT_W-1:0] SIGN_INFO_BEATS = SIGN_INFO_BEATS_INT[BEAT_W-1:0];
+  localparam [BEAT_W-1:0] SIGN_AHEAD_BEAT = HEADER_BEATS - 1'b1;
+  localparam [INFO_ADDR_W-1:0] AMPLITUDE_WORDS = AMPLITUDE_WORDS_INT[INFO_ADDR_W-1:0];
+  localparam [`NYK_LINE_W-1:0] AMPLITUDE_LANES = `NYK_SHAPE_AMPLITUDE_LANES;
+
   // FILL SEQUENCE
   localparam FILL_W = `NYK_FILL_W;
   localparam FILL_BEAT_W = `NYK_FILL_BEAT_W;
@@ -64,6 +79,7 @@ module nyk_enc_line #(
   // FRAME STATE
   reg [BEAT_W-1:0] beat_reg;
   reg frame_fill_reg;
+  reg frame_shaped_reg;
   reg frame_slot_reg;
   reg tail_fill_reg;  // previous frame, still on the line
   reg tail_slot_reg;
@@ -107,6 +123,7 @@ module nyk_enc_line #(
       release_valid       <= 1'b0;
       release_slot        <= 1'b0;
       frame_fill_reg      <= 1'b1;
+      frame_shaped_reg    <= 1'b0;
       frame_slot_reg      <= 1'b0;
       tail_fill_reg       <= 1'b1;
       tail_slot_reg       <= 1'b0;
@@ -130,6 +147,7 @@ module nyk_enc_line #(
         tail_fill_reg     <= frame_fill_reg;
         tail_slot_reg     <= frame_slot_reg;
         frame_fill_reg    <= !send_ready;
+        frame_shaped_reg  <= cfg_shaped && send_ready;
         frame_slot_reg    <= send_slot;
         frame_current_reg <= current_new;
         frame_request_reg <= our_request;
@@ -176,10 +194,36 @@ module nyk_enc_line #(
   wire info_load = info_beat && (code_offset[WORD_BEAT_W-1:0] == 0);
   wire parity_load = parity_beat && (parity_offset[COLUMN_BEAT_W-1:0] == 0);
 
+  // SHAPED BEAT DECODE
+  // The sign stream's store word is read one beat ahead of the amplitude
+  // word, because the line has one info store port. Its first word is read
+  // in the last header beat.
+  wire [BEAT_W-1:0] ahead_offset = beat_reg - SIGN_AHEAD_BEAT;
+  wire [BEAT_W-1:0] sign_parity_offset = ahead_offset - SIGN_INFO_BEATS;
+  wire shaped_beat = frame_shaped_reg && !header_beat && (code_offset < SHAPED_BEATS);
+  wire sign_ahead = frame_shaped_reg && (beat_reg >= SIGN_AHEAD_BEAT) &&
+      (ahead_offset < SHAPED_BEATS);
+  wire amplitude_load = shaped_beat && (code_offset[STREAM_BEAT_W-1:0] == 0);
+  wire sign_info_load = sign_ahead && (ahead_offset < SIGN_INFO_BEATS) &&
+      (ahead_offset[STREAM_BEAT_W-1:0] == 0);
+  wire sign_parity_load = sign_ahead && (ahead_offset >= SIGN_INFO_BEATS) &&
+      (ahead_offset[SIGN_COLUMN_BEAT_W-1:0] == 0);
+  wire [BEAT_W-1:0] amplitude_position = code_offset >> STREAM_BEAT_W;
+  wire [BEAT_W-1:0] sign_position = ahead_offset >> STREAM_BEAT_W;
+  wire [INFO_ADDR_W-1:0] amplitude_word = amplitude_position[INFO_ADDR_W-1:0];
+  wire [INFO_ADDR_W-1:0] sign_word = AMPLITUDE_WORDS + sign_position[INFO_ADDR_W-1:0];
+  wire [PARITY_ADDR_W-1:0] sign_parity_column =
+      sign_parity_offset[SIGN_COLUMN_BEAT_W+:PARITY_ADDR_W];
+  wire standard_info_load = info_load && !frame_shaped_reg;
+  wire standard_parity_load = parity_load && !shaped_beat;
+
   // Inside the parity region the offset stays below 12 columns, so its upper
   // bits are always zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *) wire unused_offset = &{1'b0, parity_offset};
+  (* unused *)
+  wire unused_offset = &{
+      1'b0, parity_offset, sign_parity_offset, amplitude_position, sign_position
+  };
   /* verilator lint_on UNUSEDSIGNAL */
   wire [INFO_ADDR_W-1:0] info_base = frame_slot_reg ? INFO_WORDS[INFO_ADDR_W-1:0] :
       {INFO_ADDR_W{1'b0}};
@@ -191,6 +235,10 @@ module nyk_enc_line #(
   reg b_header_reg;
   reg [2:0] b_index_reg;
   reg b_load_reg;
+  reg b_shaped_reg;
+  reg b_amplitude_load_reg;
+  reg b_sign_load_reg;
+  reg b_sign_parity_reg;
   reg b_from_parity_reg;
   reg b_fill_reg;
   reg [FILL_BEAT_W-1:0] b_parity_index_reg;
@@ -210,20 +258,27 @@ module nyk_enc_line #(
       info_rd_enable   <= 1'b0;
       parity_rd_enable <= 1'b0;
     end else begin
-      b_valid_reg      <= line_beat;
-      info_rd_enable   <= info_load && !frame_fill_reg;
-      parity_rd_enable <= parity_load && !frame_fill_reg;
+      b_valid_reg <= line_beat;
+      info_rd_enable <= (standard_info_load || amplitude_load || sign_info_load) && !frame_fill_reg;
+      parity_rd_enable <= (standard_parity_load || sign_parity_load) && !frame_fill_reg;
     end
   end
 
   always @(posedge clk) begin
-    b_header_reg      <= header_beat;
-    b_index_reg       <= beat_reg[2:0];
-    b_load_reg        <= info_load || parity_load;
-    b_from_parity_reg <= parity_beat;
-    b_fill_reg        <= frame_fill_reg;
-    info_rd_addr      <= info_base + info_word;
-    parity_rd_addr    <= parity_base + parity_column;
+    b_header_reg         <= header_beat;
+    b_index_reg          <= beat_reg[2:0];
+    b_load_reg           <= standard_info_load || standard_parity_load;
+    b_from_parity_reg    <= parity_beat;
+    b_fill_reg           <= frame_fill_reg;
+    b_shaped_reg         <= shaped_beat;
+    b_amplitude_load_reg <= amplitude_load;
+    b_sign_load_reg      <= sign_info_load || sign_parity_load;
+    b_sign_parity_reg    <= sign_parity_load;
+    if (sign_info_load) info_rd_addr <= info_base + sign_word;
+    else if (amplitude_load) info_rd_addr <= info_base + amplitude_word;
+    else info_rd_addr <= info_base + info_word;
+    if (sign_parity_load) parity_rd_addr <= parity_base + sign_parity_column;
+    else parity_rd_addr <= parity_base + parity_column;
   end
 
   // The table index moves only on fill parity beats, so the wide row
@@ -234,13 +289,18 @@ module nyk_enc_line #(
   end
 
   // STAGE C: column shift register
-  reg              c_valid_reg;
-  reg              c_header_reg;
-  reg [       2:0] c_index_reg;
-  reg              c_load_reg;
-  reg              c_from_parity_reg;
-  reg              c_fill_reg;
-  reg [WORD_W-1:0] column_reg;
+  reg                     c_valid_reg;
+  reg                     c_header_reg;
+  reg [              2:0] c_index_reg;
+  reg                     c_load_reg;
+  reg                     c_from_parity_reg;
+  reg                     c_fill_reg;
+  reg                     c_shaped_reg;
+  reg                     c_amplitude_load_reg;
+  reg                     c_sign_load_reg;
+  reg                     c_sign_parity_reg;
+  reg [       WORD_W-1:0] column_reg;
+  reg [WORD_W+HALF_W-1:0] sign_reg;  // sign stream, one half beat behind its load
 
   always @(posedge clk) begin
     if (rst) c_valid_reg <= 1'b0;
@@ -248,11 +308,15 @@ module nyk_enc_line #(
   end
 
   always @(posedge clk) begin
-    c_header_reg      <= b_header_reg;
-    c_index_reg       <= b_index_reg;
-    c_load_reg        <= b_load_reg;
-    c_from_parity_reg <= b_from_parity_reg;
-    c_fill_reg        <= b_fill_reg;
+    c_header_reg         <= b_header_reg;
+    c_index_reg          <= b_index_reg;
+    c_load_reg           <= b_load_reg;
+    c_from_parity_reg    <= b_from_parity_reg;
+    c_fill_reg           <= b_fill_reg;
+    c_shaped_reg         <= b_shaped_reg;
+    c_amplitude_load_reg <= b_amplitude_load_reg;
+    c_sign_load_reg      <= b_sign_load_reg;
+    c_sign_parity_reg    <= b_sign_parity_reg;
   end
 
   wire [WORD_W-1:0] parity_word = {{(WORD_W - LIFT) {1'b0}}, parity_rd_data};
@@ -261,23 +325,40 @@ module nyk_enc_line #(
     if (c_valid_reg && c_load_reg) begin
       if (c_from_parity_reg) column_reg <= parity_word;
       else column_reg <= info_rd_data;
+    end else if (c_valid_reg && c_amplitude_load_reg) begin
+      column_reg <= info_rd_data;
+    end else if (c_valid_reg && c_shaped_reg) begin
+      column_reg <= column_reg >> HALF_W;
     end else if (c_valid_reg && !c_header_reg) begin
       column_reg <= column_reg >> `NYK_LINE_W;
+    end
+  end
+
+  // A sign word arrives one beat before its first bits go out. It is placed
+  // above the half beat still to be sent, so the shift of the next beat
+  // brings it down.
+  wire [WORD_W-1:0] sign_word_data = c_sign_parity_reg ? parity_word : info_rd_data;
+
+  always @(posedge clk) begin
+    if (c_valid_reg && c_sign_load_reg) begin
+      sign_reg <= {sign_word_data, sign_reg[2*HALF_W-1:HALF_W]};
+    end else if (c_valid_reg && c_shaped_reg) begin
+      sign_reg <= sign_reg >> HALF_W;
     end
   end
 
   // FILL BITS
   // The state moves only on the information beats of fill frames. A parity
   // beat of a fill frame is read from the state these beats left behind.
-  reg  [     FILL_W-1:0] fill_state_reg;
-  reg  [`NYK_LINE_W-1:0] fill_bits_reg;
-  reg  [     FILL_W-1:0] fill_state_next;
-  reg  [`NYK_LINE_W-1:0] fill_info_bits;
-  reg  [`NYK_LINE_W-1:0] fill_parity_bits;
-  wire                   fill_beat = c_valid_reg && c_fill_reg && !c_header_reg;
-  wire                   fill_info = fill_beat && !c_from_parity_reg;
-  wire                   fill_parity = fill_beat && c_from_parity_reg;
-  integer                step;
+  reg     [     FILL_W-1:0] fill_state_reg;
+  reg     [`NYK_LINE_W-1:0] fill_bits_reg;
+  reg     [     FILL_W-1:0] fill_state_next;
+  reg     [`NYK_LINE_W-1:0] fill_info_bits;
+  reg     [`NYK_LINE_W-1:0] fill_parity_bits;
+  wire                      fill_beat = c_valid_reg && c_fill_reg && !c_header_reg;
+  wire                      fill_info = fill_beat && !c_from_parity_reg;
+  wire                      fill_parity = fill_beat && c_from_parity_reg;
+  integer                   step;
 
   always @(*) begin
     fill_state_next = fill_state_reg;
@@ -305,6 +386,7 @@ module nyk_enc_line #(
   reg d_valid_reg;
   reg d_header_reg;
   reg d_fill_reg;
+  reg d_shaped_reg;
   reg [2:0] d_index_reg;
 
   always @(posedge clk) begin
@@ -315,6 +397,7 @@ module nyk_enc_line #(
   always @(posedge clk) begin
     d_header_reg <= c_header_reg;
     d_fill_reg   <= c_fill_reg;
+    d_shaped_reg <= c_shaped_reg;
     d_index_reg  <= c_index_reg;
   end
 
@@ -331,6 +414,19 @@ module nyk_enc_line #(
       .pn_bits(pn_bits)
   );
 
+  // SHAPED BEAT
+  // Amplitude bits go out on odd lanes without scrambling, sign bits on even
+  // lanes. The scrambler still advances over every lane.
+  reg [`NYK_LINE_W-1:0] shaped_bits;
+  integer half_lane;
+
+  always @(*) begin
+    for (half_lane = 0; half_lane < HALF_W; half_lane = half_lane + 1) begin
+      shaped_bits[2*half_lane]   = sign_reg[half_lane];
+      shaped_bits[2*half_lane+1] = column_reg[half_lane];
+    end
+  end
+
   // OUTPUT
   reg [`NYK_LINE_W-1:0] code_data_reg;
   reg                   code_valid_reg;
@@ -344,6 +440,7 @@ module nyk_enc_line #(
       if (!d_valid_reg) code_data_reg <= {`NYK_LINE_W{1'b0}};
       else if (d_header_reg) code_data_reg <= header_beat_bits;
       else if (d_fill_reg) code_data_reg <= fill_bits_reg ^ pn_bits;
+      else if (d_shaped_reg) code_data_reg <= shaped_bits ^ (pn_bits & ~AMPLITUDE_LANES);
       else code_data_reg <= column_reg[`NYK_LINE_W-1:0] ^ pn_bits;
     end
   end

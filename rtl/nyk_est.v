@@ -13,6 +13,8 @@ module nyk_est #(
     input  wire [                 `NYK_LINE_W-1:0] cfg_lane_class,
     input  wire [`NYK_EXT_MAX*`NYK_ESTIMATE_W-1:0] cfg_threshold,
     input  wire [             `NYK_ESTIMATE_W-1:0] cfg_hysteresis,
+    input  wire                                    cfg_shaped,
+    input  wire [             `NYK_ESTIMATE_W-1:0] cfg_shape_offset,
     output wire [                 `NYK_RATE_W-1:0] our_request,
     output reg  [             `NYK_ESTIMATE_W-1:0] estimate,
     output wire                                    estimate_valid
@@ -58,6 +60,14 @@ module nyk_est #(
       .result_snr    (result_snr)
   );
 
+  // SHAPED OFFSET
+  wire [VALUE_W:0] shifted_snr = {result_snr[VALUE_W-1], result_snr} -
+      {cfg_shape_offset[VALUE_W-1], cfg_shape_offset};
+  wire shifted_over = (shifted_snr[VALUE_W] != shifted_snr[VALUE_W-1]);
+  wire [VALUE_W-1:0] shifted_sat = shifted_over ?
+      {shifted_snr[VALUE_W], {(VALUE_W - 1) {!shifted_snr[VALUE_W]}}} : shifted_snr[VALUE_W-1:0];
+  wire [VALUE_W-1:0] result_value = cfg_shaped ? shifted_sat : result_snr;
+
   // ESTIMATE
   // An estimate counts as complete in its update cycle. Lock in that cycle
   // decides whether it sets VALID and moves the recommendation, and VALID and
@@ -72,7 +82,7 @@ module nyk_est #(
       valid_reg  <= 1'b0;
     end else begin
       update_reg <= result_valid;
-      if (result_valid) estimate <= result_snr;
+      if (result_valid) estimate <= result_value;
       valid_reg <= estimate_valid;
     end
   end

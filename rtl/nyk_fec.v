@@ -68,6 +68,7 @@ module nyk_fec #(
   wire [`NYK_BUF_ID_W-1:0] col_buffer;
   wire [`NYK_COL_W-1:0] col_index;
   wire [LIFT*`NYK_LLR_W-1:0] col_llr;
+  wire [LIFT-1:0] col_hard;
   wire close_valid;
   wire [`NYK_BUF_ID_W-1:0] close_buffer;
   wire [`NYK_RATE_W-1:0] close_rate;
@@ -156,6 +157,9 @@ module nyk_fec #(
   wire [`NYK_LINE_W-1:0] cfg_lane_class;
   wire [`NYK_EXT_MAX*ESTIMATE_W-1:0] cfg_threshold;
   wire [ESTIMATE_W-1:0] cfg_hysteresis;
+  wire cfg_shaped;
+  wire [`NYK_SHAPE_PRIOR_W-1:0] cfg_prior;
+  wire [ESTIMATE_W-1:0] cfg_shape_offset;
 
   // ESTIMATOR
   wire [`NYK_RATE_W-1:0] our_request;
@@ -178,6 +182,7 @@ module nyk_fec #(
       .cfg_forced_rate(cfg_forced_rate),
       .peer_request(peer_request),
       .our_request(our_request),
+      .cfg_shaped(cfg_shaped),
       .tx_rate(tx_rate),
       .tx_next(tx_next),
       .tx_pending(tx_pending),
@@ -194,6 +199,8 @@ module nyk_fec #(
       .s_llr_data(s_llr_data),
       .s_llr_valid(s_llr_valid),
       .cfg_hunt_threshold(cfg_hunt_threshold),
+      .cfg_shaped(cfg_shaped),
+      .cfg_prior(cfg_prior),
       .time_now(time_now),
       .fill_start(fill_start),
       .fill_grant(fill_grant),
@@ -202,6 +209,7 @@ module nyk_fec #(
       .col_buffer(col_buffer),
       .col_index(col_index),
       .col_llr(col_llr),
+      .col_hard(col_hard),
       .close_valid(close_valid),
       .close_buffer(close_buffer),
       .close_rate(close_rate),
@@ -231,6 +239,7 @@ module nyk_fec #(
       .col_buffer(col_buffer),
       .col_index(col_index),
       .col_llr(col_llr),
+      .col_hard(col_hard),
       .close_valid(close_valid),
       .close_buffer(close_buffer),
       .close_rate(close_rate),
@@ -349,6 +358,8 @@ module nyk_fec #(
       .cfg_lane_class(cfg_lane_class),
       .cfg_threshold(cfg_threshold),
       .cfg_hysteresis(cfg_hysteresis),
+      .cfg_shaped(cfg_shaped),
+      .cfg_shape_offset(cfg_shape_offset),
       .our_request(our_request),
       .estimate(estimate),
       .estimate_valid(estimate_valid)
@@ -413,6 +424,9 @@ module nyk_fec #(
       .cfg_lane_class(cfg_lane_class),
       .cfg_threshold(cfg_threshold),
       .cfg_hysteresis(cfg_hysteresis),
+      .cfg_shaped(cfg_shaped),
+      .cfg_prior(cfg_prior),
+      .cfg_shape_offset(cfg_shape_offset),
       .rx_locked(rx_locked),
       .rx_rate(rx_rate),
       .tx_rate(tx_rate),

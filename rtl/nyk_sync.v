@@ -4,33 +4,36 @@
 module nyk_sync #(
     parameter LIFT = `NYK_LIFT
 ) (
-    input  wire                       clk,
-    input  wire                       rst,
-    input  wire [ `NYK_LLR_BUS_W-1:0] s_llr_data,
-    input  wire                       s_llr_valid,
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire [       `NYK_LLR_BUS_W-1:0] s_llr_data,
+    input  wire                             s_llr_valid,
     input  wire [`NYK_HUNT_THRESHOLD_W-1:0] cfg_hunt_threshold,
-    input  wire [    `NYK_TIME_W-1:0] time_now,
-    output wire                       fill_start,
-    input  wire                       fill_grant,
-    input  wire [  `NYK_BUF_ID_W-1:0] fill_buffer,
-    output reg                        col_valid,
-    output reg  [  `NYK_BUF_ID_W-1:0] col_buffer,
-    output reg  [     `NYK_COL_W-1:0] col_index,
-    output reg  [LIFT*`NYK_LLR_W-1:0] col_llr,
-    output reg                        close_valid,
-    output reg  [  `NYK_BUF_ID_W-1:0] close_buffer,
-    output reg  [    `NYK_RATE_W-1:0] close_rate,
-    output reg                        close_fill,
-    output reg  [    `NYK_TIME_W-1:0] close_stamp,
-    output reg                        abort_valid,
-    output reg  [  `NYK_BUF_ID_W-1:0] abort_buffer,
-    output wire                       rx_locked,
-    output wire [    `NYK_RATE_W-1:0] rx_rate,
-    output wire [    `NYK_RATE_W-1:0] peer_request,
-    output wire                       ev_cw_failed,
-    output wire                       ev_header_missed,
-    output wire                       ev_lock_lost,
-    output wire                       ev_rx_rate_change
+    input  wire                             cfg_shaped,
+    input  wire [   `NYK_SHAPE_PRIOR_W-1:0] cfg_prior,
+    input  wire [          `NYK_TIME_W-1:0] time_now,
+    output wire                             fill_start,
+    input  wire                             fill_grant,
+    input  wire [        `NYK_BUF_ID_W-1:0] fill_buffer,
+    output reg                              col_valid,
+    output reg  [        `NYK_BUF_ID_W-1:0] col_buffer,
+    output reg  [           `NYK_COL_W-1:0] col_index,
+    output reg  [      LIFT*`NYK_LLR_W-1:0] col_llr,
+    output reg  [                 LIFT-1:0] col_hard,
+    output reg                              close_valid,
+    output reg  [        `NYK_BUF_ID_W-1:0] close_buffer,
+    output reg  [          `NYK_RATE_W-1:0] close_rate,
+    output reg                              close_fill,
+    output reg  [          `NYK_TIME_W-1:0] close_stamp,
+    output reg                              abort_valid,
+    output reg  [        `NYK_BUF_ID_W-1:0] abort_buffer,
+    output wire                             rx_locked,
+    output wire [          `NYK_RATE_W-1:0] rx_rate,
+    output wire [          `NYK_RATE_W-1:0] peer_request,
+    output wire                             ev_cw_failed,
+    output wire                             ev_header_missed,
+    output wire                             ev_lock_lost,
+    output wire                             ev_rx_rate_change
 );
 
   localparam SEQ_W = 12;
@@ -50,6 +53,7 @@ module nyk_sync #(
   localparam [LLR_W-1:0] LLR_LEAST = LLR_MOST_NEGATIVE + 1'b1;
   localparam [JOINED_W-1:0] NEXT_BEAT = LANES;
   localparam DATA_W = 1 + BEAT_W + TIME_W;
+  localparam LOW_W = COLUMN_W - BEAT_W;  // staged part of a standard column
 
   // The data waits for the hunter (four stages after its history), the tracker
   // command register and the late start of a frame behind an aborted copy, so
@@ -254,7 +258,7 @@ module nyk_sync #(
   always @(posedge clk) begin
     if (rst) begin
       aligned_valid_reg <= 1'b0;
-      aligned_seq_reg <= {SEQ_W{1'b0}};
+      aligned_seq_reg   <= {SEQ_W{1'b0}};
     end else begin
       aligned_valid_reg <= delay_valid;
       if (aligned_valid_reg) aligned_seq_reg <= aligned_seq_reg + 1'b1;
@@ -263,9 +267,17 @@ module nyk_sync #(
 
   // LANES
   wire [SYNC_LANES-1:0] lane_column;
+  wire [SYNC_LANES-1:0] lane_amplitude;
   wire [SYNC_LANES*BUF_W-1:0] lane_buffer;
   wire [SYNC_LANES*COL_W-1:0] lane_index;
   wire [SYNC_LANES*COLUMN_W-1:0] lane_llr;
+  wire [SYNC_LANES*LIFT-1:0] lane_hard;
+  wire [SYNC_LANES*LOW_W-1:0] lane_stage;
+  wire [SYNC_LANES-1:0] lane_sign;
+  wire [SYNC_LANES-1:0] lane_sign_busy;
+  wire [SYNC_LANES*BUF_W-1:0] lane_sign_buffer;
+  wire [SYNC_LANES*COL_W-1:0] lane_sign_index;
+  wire [SYNC_LANES*COLUMN_W-1:0] lane_sign_llr;
   wire [SYNC_LANES-1:0] finish_valid;
   wire [SYNC_LANES-1:0] finish_close;
   wire [SYNC_LANES*BUF_W-1:0] finish_buffer;
@@ -281,65 +293,112 @@ module nyk_sync #(
           .LIFT (LIFT),
           .SEQ_W(SEQ_W)
       ) u_lane (
-          .clk          (clk),
-          .rst          (rst),
-          .arm          (start_valid && (start_lane == index)),
-          .arm_granted  (fill_grant),
-          .arm_buffer   (fill_buffer),
-          .arm_seq      (start_seq),
-          .arm_fill     (start_fill),
-          .arm_abort    (start_abort),
-          .decide       (decide_valid[index]),
-          .decide_rate  (decide_rate[index*RATE_W+:RATE_W]),
-          .drop         (drop_valid[index]),
-          .beat_valid   (aligned_valid_reg),
-          .beat_llr     (aligned_llr_reg),
-          .beat_seq     (aligned_seq_reg),
-          .beat_stamp   (aligned_stamp_reg),
-          .column_valid (lane_column[index]),
-          .column_buffer(lane_buffer[index*BUF_W+:BUF_W]),
-          .column_index (lane_index[index*COL_W+:COL_W]),
-          .column_llr   (lane_llr[index*COLUMN_W+:COLUMN_W]),
-          .finish_valid (finish_valid[index]),
-          .finish_close (finish_close[index]),
-          .finish_buffer(finish_buffer[index*BUF_W+:BUF_W]),
-          .finish_rate  (finish_rate[index*RATE_W+:RATE_W]),
-          .finish_fill  (finish_fill[index]),
-          .finish_stamp (finish_stamp[index*TIME_W+:TIME_W]),
-          .finish_taken (finish_taken[index])
+          .clk             (clk),
+          .rst             (rst),
+          .arm             (start_valid && (start_lane == index)),
+          .arm_granted     (fill_grant),
+          .arm_buffer      (fill_buffer),
+          .arm_seq         (start_seq),
+          .arm_fill        (start_fill),
+          .arm_abort       (start_abort),
+          .arm_shaped      (cfg_shaped),
+          .arm_prior       (cfg_prior),
+          .decide          (decide_valid[index]),
+          .decide_rate     (decide_rate[index*RATE_W+:RATE_W]),
+          .drop            (drop_valid[index]),
+          .beat_valid      (aligned_valid_reg),
+          .beat_llr        (aligned_llr_reg),
+          .beat_seq        (aligned_seq_reg),
+          .beat_stamp      (aligned_stamp_reg),
+          .column_valid    (lane_column[index]),
+          .column_amplitude(lane_amplitude[index]),
+          .column_buffer   (lane_buffer[index*BUF_W+:BUF_W]),
+          .column_index    (lane_index[index*COL_W+:COL_W]),
+          .column_llr      (lane_llr[index*COLUMN_W+:COLUMN_W]),
+          .column_hard     (lane_hard[index*LIFT+:LIFT]),
+          .column_stage    (lane_stage[index*LOW_W+:LOW_W]),
+          .sign_valid      (lane_sign[index]),
+          .sign_busy       (lane_sign_busy[index]),
+          .sign_buffer     (lane_sign_buffer[index*BUF_W+:BUF_W]),
+          .sign_index      (lane_sign_index[index*COL_W+:COL_W]),
+          .sign_llr        (lane_sign_llr[index*COLUMN_W+:COLUMN_W]),
+          .finish_valid    (finish_valid[index]),
+          .finish_close    (finish_close[index]),
+          .finish_buffer   (finish_buffer[index*BUF_W+:BUF_W]),
+          .finish_rate     (finish_rate[index*RATE_W+:RATE_W]),
+          .finish_fill     (finish_fill[index]),
+          .finish_stamp    (finish_stamp[index*TIME_W+:TIME_W]),
+          .finish_taken    (finish_taken[index])
       );
     end
   endgenerate
 
   // COLUMN WRITE
-  // Two lanes end a column in the same beat only while a tentative frame is
-  // written at Z below 256. Lane 1 then waits a cycle, which is free again
-  // before either lane can end another column. Only its last beat is kept in
-  // the pending register, because the lane's own staged beats are not
-  // overwritten before the end of that cycle.
+  // One column a cycle reaches the buffers. A column left over from the
+  // cycle before goes first, then a due sign column, then an amplitude
+  // column, and a standard column ending now takes what is left. A standard
+  // column that finds the cycle taken waits one cycle with only its last beat
+  // kept, because the lane overwrites its first staged beat at the earliest at
+  // the end of that cycle. Two lanes end columns on one beat only while a
+  // tentative frame is written, at Z below 256, and then at most one column
+  // has to wait.
   reg pending_valid_reg;
+  reg pending_lane_reg;
   reg [BUF_W-1:0] pending_buffer_reg;
   reg [COL_W-1:0] pending_index_reg;
   reg [BEAT_W-1:0] pending_llr_reg;
-  wire both_columns = lane_column[0] && lane_column[1];
+  wire sign_pick = lane_sign[1];
+  wire [SYNC_LANES-1:0] amplitude_live = lane_column & lane_amplitude;
+  wire amplitude_pick = amplitude_live[1];
+  wire [SYNC_LANES-1:0] standard_live = lane_column & ~lane_amplitude;
+  wire slot_taken = pending_valid_reg || (|lane_sign) || (|amplitude_live);
+  wire standard_pick = !standard_live[0];
+  wire standard_now = !slot_taken && (|standard_live);
+  wire [SYNC_LANES-1:0] standard_wait = slot_taken ? standard_live :
+      {standard_live[1] && standard_live[0], 1'b0};
+  wire wait_lane = standard_wait[1];
+  wire [LOW_W-1:0] pending_stage = lane_stage[pending_lane_reg*LOW_W+:LOW_W];
+  reg [COLUMN_W-1:0] write_llr;
+  reg [LIFT-1:0] write_hard;
+  reg write_amplitude;
+  reg [LLR_W-1:0] write_lane;
+  integer bit_index;
+
+  always @(*) begin
+    write_amplitude = 1'b0;
+    if (pending_valid_reg) write_llr = {pending_llr_reg, pending_stage};
+    else if (|lane_sign) write_llr = lane_sign_llr[sign_pick*COLUMN_W+:COLUMN_W];
+    else if (|amplitude_live) begin
+      write_llr = lane_llr[amplitude_pick*COLUMN_W+:COLUMN_W];
+      write_amplitude = 1'b1;
+    end else write_llr = lane_llr[standard_pick*COLUMN_W+:COLUMN_W];
+    for (bit_index = 0; bit_index < LIFT; bit_index = bit_index + 1) begin
+      write_lane = write_llr[bit_index*LLR_W+:LLR_W];
+      write_hard[bit_index] = write_lane[LLR_W-1] || (write_lane == {LLR_W{1'b0}});
+    end
+    if (write_amplitude) write_hard = lane_hard[amplitude_pick*LIFT+:LIFT];
+  end
 
   always @(posedge clk) begin
+    col_llr  <= write_llr;
+    col_hard <= write_hard;
     if (pending_valid_reg) begin
       col_buffer <= pending_buffer_reg;
-      col_index <= pending_index_reg;
-      col_llr <= {pending_llr_reg, lane_llr[COLUMN_W+:COLUMN_W-BEAT_W]};
-    end else if (lane_column[0]) begin
-      col_buffer <= lane_buffer[0+:BUF_W];
-      col_index <= lane_index[0+:COL_W];
-      col_llr <= lane_llr[0+:COLUMN_W];
+      col_index  <= pending_index_reg;
+    end else if (|lane_sign) begin
+      col_buffer <= lane_sign_buffer[sign_pick*BUF_W+:BUF_W];
+      col_index  <= lane_sign_index[sign_pick*COL_W+:COL_W];
+    end else if (|amplitude_live) begin
+      col_buffer <= lane_buffer[amplitude_pick*BUF_W+:BUF_W];
+      col_index  <= lane_index[amplitude_pick*COL_W+:COL_W];
     end else begin
-      col_buffer <= lane_buffer[BUF_W+:BUF_W];
-      col_index <= lane_index[COL_W+:COL_W];
-      col_llr <= lane_llr[COLUMN_W+:COLUMN_W];
+      col_buffer <= lane_buffer[standard_pick*BUF_W+:BUF_W];
+      col_index  <= lane_index[standard_pick*COL_W+:COL_W];
     end
-    pending_buffer_reg <= lane_buffer[BUF_W+:BUF_W];
-    pending_index_reg <= lane_index[COL_W+:COL_W];
-    pending_llr_reg <= lane_llr[2*COLUMN_W-1-:BEAT_W];
+    pending_lane_reg   <= wait_lane;
+    pending_buffer_reg <= lane_buffer[wait_lane*BUF_W+:BUF_W];
+    pending_index_reg  <= lane_index[wait_lane*COL_W+:COL_W];
+    pending_llr_reg    <= lane_llr[wait_lane*COLUMN_W+LOW_W+:BEAT_W];
   end
 
   always @(posedge clk) begin
@@ -347,15 +406,19 @@ module nyk_sync #(
       col_valid <= 1'b0;
       pending_valid_reg <= 1'b0;
     end else begin
-      col_valid <= pending_valid_reg || (|lane_column);
-      pending_valid_reg <= both_columns;
+      col_valid <= slot_taken || standard_now;
+      pending_valid_reg <= |standard_wait;
     end
   end
 
   // CLOSE AND ABORT
-  // Lane 1 holds its record while its last column is still pending, so the
-  // buffer unit never sees a write after the close or abort of that buffer.
-  wire [SYNC_LANES-1:0] record_clear = {~pending_valid_reg, 1'b1};
+  // A lane holds its record while one of its columns is still to be written,
+  // so the buffer unit never sees a write after the close or abort of that
+  // buffer.
+  wire [SYNC_LANES-1:0] pending_of_lane = {
+    pending_valid_reg && pending_lane_reg, pending_valid_reg && !pending_lane_reg
+  };
+  wire [SYNC_LANES-1:0] record_clear = ~pending_of_lane & ~lane_sign_busy;
   wire [SYNC_LANES-1:0] close_ready = finish_valid & finish_close & record_clear;
   wire [SYNC_LANES-1:0] abort_ready = finish_valid & ~finish_close & record_clear;
   wire close_pick = ~close_ready[0];

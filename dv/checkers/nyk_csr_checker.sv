@@ -26,7 +26,11 @@ module nyk_csr_checker (
     input wire                   commit_tables,
     input wire [          127:0] cfg_threshold,
     input wire [           15:0] cfg_hysteresis,
-    input wire [`NYK_RATE_W-1:0] cfg_forced_rate
+    input wire [`NYK_RATE_W-1:0] cfg_forced_rate,
+    input wire                   shape_written,
+    input wire                   cfg_shaped,
+    input wire [            4:0] cfg_prior,
+    input wire [           15:0] cfg_shape_offset
 );
 
   localparam logic [127:0] THRESHOLD_RESET = {
@@ -191,6 +195,15 @@ module nyk_csr_checker (
       cfg_hysteresis
   ));
 
+  a_shape_reset :
+  assert property (@(posedge clk)
+      rst |=> !cfg_shaped && cfg_prior == 5'd0 && cfg_shape_offset == 16'd0);
+
+  a_shape_on_write :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !shape_written |=> $stable(
+      {cfg_shaped, cfg_prior, cfg_shape_offset}
+  ));
+
   a_forced_rate_legal :
   assert property (@(posedge clk) disable iff ($sampled(rst)) cfg_forced_rate <= `NYK_RATE_MAX);
 
@@ -238,5 +251,9 @@ bind nyk_csr nyk_csr_checker csr_checker (
     .commit_tables  (commit_tables),
     .cfg_threshold  (cfg_threshold),
     .cfg_hysteresis (cfg_hysteresis),
-    .cfg_forced_rate(cfg_forced_rate)
+    .cfg_forced_rate(cfg_forced_rate),
+    .shape_written  (write_commit && (aw_word_reg == WORD_SHAPE || aw_word_reg == WORD_SHAPE_OFFSET)),
+    .cfg_shaped     (cfg_shaped),
+    .cfg_prior      (cfg_prior),
+    .cfg_shape_offset(cfg_shape_offset)
 );

@@ -42,6 +42,9 @@ module nyk_enc_checker #(
     input wire                   line_parity_rd,
     input wire                   line_frame_slot,
     input wire                   line_frame_fill,
+    input wire                   line_frame_shaped,
+    input wire [            5:0] line_info_addr,
+    input wire [            4:0] line_parity_addr,
     // Control word of the frame on the line
     input wire [`NYK_RATE_W-1:0] frame_current,
     input wire [`NYK_RATE_W-1:0] frame_next,
@@ -154,6 +157,16 @@ module nyk_enc_checker #(
       (engine_info_rd |-> engine_info_addr < 2 * INFO_WORDS) and
       (parity_wr_enable |-> parity_wr_addr < 2 * PARITY_COLS));
 
+  a_line_reads_own :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      (line_info_rd |-> line_info_addr < 2 * INFO_WORDS &&
+          (line_info_addr >= INFO_WORDS) == line_frame_slot) and
+      (line_parity_rd |-> line_parity_addr < 2 * PARITY_COLS &&
+          (line_parity_addr >= PARITY_COLS) == line_frame_slot));
+
+  a_shaped_data_only :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) line_frame_shaped |-> !line_frame_fill);
+
   // PARITY ENGINE
   // A job has a fixed length; its datapath must be finished when it ends.
   a_encode_in_time :
@@ -209,6 +222,39 @@ module nyk_enc_checker #(
       last_pending   <= frame_pending;
     end
   end
+
+  // STORE READS OF A FRAME
+  // In either line order a data frame reads every information word once and
+  // the parity columns 24..27+e once. Its reads fall between its own start
+  // event and the next one.
+  int unsigned frame_info_reads;
+  int unsigned frame_parity_reads;
+  reg frame_seen;
+  reg frame_was_fill;
+  reg [`NYK_RATE_W-1:0] frame_was_rate;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_seen         <= 1'b0;
+      frame_info_reads   <= 0;
+      frame_parity_reads <= 0;
+    end else if (frame_started) begin
+      frame_seen         <= 1'b1;
+      frame_was_fill     <= line_frame_fill;
+      frame_was_rate     <= frame_current;
+      frame_info_reads   <= 0;
+      frame_parity_reads <= 0;
+    end else begin
+      frame_info_reads   <= frame_info_reads + line_info_rd;
+      frame_parity_reads <= frame_parity_reads + line_parity_rd;
+    end
+  end
+
+  a_frame_reads :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      frame_started && frame_seen |->
+      frame_info_reads == (frame_was_fill ? 0 : INFO_WORDS) &&
+      frame_parity_reads == (frame_was_fill ? 0 : 4 + int'(frame_was_rate)));
 
   a_event_one_kind :
   assert property (@(posedge clk) disable iff ($sampled(rst)) !(ev_frame_sent && ev_fill_sent));
@@ -332,6 +378,9 @@ bind nyk_enc nyk_enc_checker #(
     .line_parity_rd      (line_parity_rd_enable),
     .line_frame_slot     (line.frame_slot_reg),
     .line_frame_fill     (line.frame_fill_reg),
+    .line_frame_shaped   (line.frame_shaped_reg),
+    .line_info_addr      (6'(line_info_rd_addr)),
+    .line_parity_addr    (5'(line_parity_rd_addr)),
     .frame_current       (line.frame_current_reg),
     .frame_next          (line.frame_next_reg),
     .frame_countdown     (line.frame_countdown_reg),

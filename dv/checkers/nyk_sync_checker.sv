@@ -32,6 +32,9 @@ module nyk_sync_checker (
     input logic        start_abort,
     input logic [ 1:0] lane_column,
     input logic        pending_valid,
+    input logic [ 1:0] lane_amplitude,
+    input logic [ 1:0] lane_sign,
+    input logic [ 1:0] standard_wait,
     input logic [ 1:0] lane_active,
     input logic [ 1:0] lane_arm,
     input logic [ 1:0] lane_drop,
@@ -109,6 +112,31 @@ module nyk_sync_checker (
   assert property (pending_valid |-> lane_column == 2'b00);
   a_pending_one_cycle :
   assert property (pending_valid |=> !pending_valid);
+  // A waiting column, a sign column and an amplitude column cannot wait, so
+  // at most one of them may fall in a cycle, and at most one standard column
+  // may have to wait.
+  a_write_one_source :
+  assert property ($onehot0({pending_valid, lane_sign, lane_column & lane_amplitude}));
+  a_wait_one :
+  assert property (standard_wait != 2'b11);
+
+  // Every column of a buffer is written once, and all columns of its rate
+  // before it closes.
+  logic [35:0] written[4];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int b = 0; b < 4; b++) written[b] <= '0;
+    end else begin
+      if (col_valid) written[col_buffer][col_index] <= 1'b1;
+      if (fill_start && fill_grant) written[fill_buffer] <= '0;
+    end
+  end
+
+  a_column_once :
+  assert property (col_valid |-> !written[col_buffer][col_index]);
+  a_close_complete :
+  assert property (close_valid |-> &(written[close_buffer] | ~((36'd1 << (28 + close_rate)) - 1)));
 
   // LANES
   a_arm_free :
@@ -224,6 +252,9 @@ bind nyk_sync nyk_sync_checker u_nyk_sync_checker (
     .start_abort(u_tracker.start_abort),
     .lane_column(lane_column),
     .pending_valid(pending_valid_reg),
+    .lane_amplitude(lane_amplitude),
+    .lane_sign(lane_sign),
+    .standard_wait(standard_wait),
     .lane_active({g_lane[1].u_lane.active_reg, g_lane[0].u_lane.active_reg}),
     .lane_arm({g_lane[1].u_lane.arm, g_lane[0].u_lane.arm}),
     .lane_drop({g_lane[1].u_lane.drop, g_lane[0].u_lane.drop}),

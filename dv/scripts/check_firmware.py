@@ -30,7 +30,8 @@ class RegisterMap:
         self.counters = [value("NYK_COUNTER_FIRST") + 4 * k for k in range(value("NYK_COUNTER_COUNT"))]
         self.names = {}
         for name in ("ID", "CONFIG", "SYNC_CONFIG", "EST_CONFIG", "STATUS", "ESTIMATE",
-                     "HYSTERESIS", "TABLE_COMMIT", "IRQ_STATUS", "IRQ_ENABLE", "COUNTER_CONTROL"):
+                     "HYSTERESIS", "TABLE_COMMIT", "IRQ_STATUS", "IRQ_ENABLE", "COUNTER_CONTROL",
+                     "SHAPE", "SHAPE_OFFSET"):
             self.names[value("NYK_" + name)] = name
         self.config = value("NYK_CONFIG")
         self.rw_mask = {
@@ -40,6 +41,8 @@ class RegisterMap:
             value("NYK_EST_CONFIG"): value("NYK_EST_CONFIG_LANE_CLASS_MASK"),
             value("NYK_HYSTERESIS"): value("NYK_HYSTERESIS_VALUE_MASK"),
             value("NYK_IRQ_ENABLE"): value("NYK_IRQ_ALL"),
+            value("NYK_SHAPE"): value("NYK_SHAPE_SHAPED_MASK") | value("NYK_SHAPE_PRIOR_MASK"),
+            value("NYK_SHAPE_OFFSET"): value("NYK_SHAPE_OFFSET_VALUE_MASK"),
         }
         for address in self.thresholds:
             self.rw_mask[address] = value("NYK_THRESHOLD_VALUE_MASK")
@@ -49,6 +52,8 @@ class RegisterMap:
             value("NYK_EST_CONFIG"): value("NYK_EST_CONFIG_RESET"),
             value("NYK_HYSTERESIS"): value("NYK_HYSTERESIS_RESET"),
             value("NYK_IRQ_ENABLE"): value("NYK_IRQ_ENABLE_RESET"),
+            value("NYK_SHAPE"): value("NYK_SHAPE_RESET"),
+            value("NYK_SHAPE_OFFSET"): value("NYK_SHAPE_OFFSET_RESET"),
         }
         for e, address in enumerate(self.thresholds):
             self.reset[address] = value(f"NYK_THRESHOLD{e}_RESET")

@@ -35,6 +35,9 @@ module tb_csr;
   wire [ 15:0] cfg_lane_class;
   wire [127:0] cfg_threshold;
   wire [ 15:0] cfg_hysteresis;
+  wire         cfg_shaped;
+  wire [  4:0] cfg_prior;
+  wire [ 15:0] cfg_shape_offset;
 
   reg          rx_locked = 1'b0;
   reg  [  3:0] rx_rate = 4'd0;
@@ -83,6 +86,9 @@ module tb_csr;
       .cfg_lane_class        (cfg_lane_class),
       .cfg_threshold         (cfg_threshold),
       .cfg_hysteresis        (cfg_hysteresis),
+      .cfg_shaped            (cfg_shaped),
+      .cfg_prior             (cfg_prior),
+      .cfg_shape_offset      (cfg_shape_offset),
       .rx_locked             (rx_locked),
       .rx_rate               (rx_rate),
       .tx_rate               (tx_rate),
@@ -142,7 +148,7 @@ module tb_csr;
     // 0 unmapped, 1 read-write, 2 read-only, 3 write-only, 4 write-one-to-clear
     case (word)
       10'h000, 10'h004, 10'h005: word_kind = 2;
-      10'h001, 10'h002, 10'h003, 10'h010, 10'h013: word_kind = 1;
+      10'h001, 10'h002, 10'h003, 10'h010, 10'h013, 10'h015, 10'h016: word_kind = 1;
       10'h011, 10'h014: word_kind = 3;
       10'h012: word_kind = 3;
       default: begin
@@ -157,8 +163,9 @@ module tb_csr;
     case (word)
       10'h001: field_mask = 32'h0000_01F1;
       10'h002: field_mask = 32'h0000_001F;
-      10'h003, 10'h010: field_mask = 32'h0000_FFFF;
+      10'h003, 10'h010, 10'h016: field_mask = 32'h0000_FFFF;
       10'h013: field_mask = 32'h0000_003F;
+      10'h015: field_mask = 32'h0000_1F01;
       default: field_mask = (word >= 10'h008 && word <= 10'h00F) ? 32'h0000_FFFF : 32'd0;
     endcase
   endfunction
@@ -312,6 +319,10 @@ module tb_csr;
     if (cfg_hunt_threshold !== ref_reg[2][4:0])
       fail("cfg_hunt_threshold", cfg_hunt_threshold, ref_reg[2]);
     if (cfg_lane_class !== ref_reg[3][15:0]) fail("cfg_lane_class", cfg_lane_class, ref_reg[3]);
+    if (cfg_shaped !== ref_reg[10'h015][0]) fail("cfg_shaped", cfg_shaped, ref_reg[10'h015]);
+    if (cfg_prior !== ref_reg[10'h015][12:8]) fail("cfg_prior", cfg_prior, ref_reg[10'h015]);
+    if (cfg_shape_offset !== ref_reg[10'h016][15:0])
+      fail("cfg_shape_offset", cfg_shape_offset, ref_reg[10'h016]);
     if (cfg_hysteresis !== ref_hysteresis) fail("cfg_hysteresis", cfg_hysteresis, ref_hysteresis);
     for (i = 0; i < 8; i = i + 1) begin
       if (cfg_threshold[i*16+:16] !== ref_threshold[i])
@@ -422,7 +433,10 @@ module tb_csr;
   // t is the later handshake of a write or the address handshake of a read.
   // The monitor keeps what the ports showed in cycles t+1 to t+4.
   localparam TRACE = 5;
-  wire [170:0] cfg_all = {
+  wire [192:0] cfg_all = {
+    cfg_shaped,
+    cfg_prior,
+    cfg_shape_offset,
     cfg_forced,
     cfg_forced_rate,
     cfg_early_stop,
@@ -432,7 +446,7 @@ module tb_csr;
     cfg_hysteresis
   };
   integer handshake_cycle = -100;
-  reg [170:0] cfg_trace[0:TRACE-1];
+  reg [192:0] cfg_trace[0:TRACE-1];
   reg irq_trace[0:TRACE-1];
   reg [2:0] ready_trace[0:TRACE-1];  // awready, wready, arready
   reg [1:0] valid_trace[0:TRACE-1];  // bvalid, rvalid
@@ -508,7 +522,7 @@ module tb_csr;
 
   // A write takes effect at the end of t+1 and answers in t+2; the readies
   // stay low from the handshake until the response is taken.
-  task automatic check_write_timing(input [8*40-1:0] what, input [170:0] cfg_start,
+  task automatic check_write_timing(input [8*40-1:0] what, input [192:0] cfg_start,
                                     input integer hold);
     integer c;
     if (cfg_trace[1] !== cfg_start) fail({what, ": changed before the end of t+1"}, 0, 0);
@@ -521,7 +535,7 @@ module tb_csr;
   endtask
 
   task automatic directed_rules();
-    reg [170:0] cfg_start;
+    reg [192:0] cfg_start;
     reg [ 31:0] value;
     reg [ 1:0] answer;
     integer order;
@@ -564,7 +578,7 @@ module tb_csr;
     if (cfg_all !== cfg_start) fail("refused CONFIG write changed a field", 0, 0);
 
     // A write without strobes answers OKAY and changes nothing
-    for (n = 0; n < 11; n = n + 1) begin
+    for (n = 0; n < 13; n = n + 1) begin
       case (n)
         0: word = 10'h001;
         1: word = 10'h002;
@@ -576,6 +590,8 @@ module tb_csr;
         7: word = 10'h012;
         8: word = 10'h013;
         9: word = 10'h014;
+        10: word = 10'h015;
+        11: word = 10'h016;
         default: word = 10'h001;
       endcase
       cfg_start = cfg_all;
@@ -585,6 +601,30 @@ module tb_csr;
       if (cfg_all !== cfg_start) fail("write without strobes changed a field", 0, word);
       check_read(word[9:0], 0);
     end
+
+    // SHAPE and SHAPE_OFFSET by byte, with the write timing of every register
+    cfg_start = cfg_all;
+    timed_write(12'h054, 32'hFFFF_F0E1, 4'h1, 1, 0, answer);
+    reference_write(10'h015, 32'hFFFF_F0E1, 4'h1, resp);
+    if (answer !== OKAY || cfg_shaped !== 1'b1) fail("SHAPE byte 0", cfg_shaped, 1);
+    check_cfg();
+    check_write_timing("SHAPE byte 0", cfg_start, 0);
+    cfg_start = cfg_all;
+    timed_write(12'h054, 32'h0000_1000, 4'h2, 2, 0, answer);
+    reference_write(10'h015, 32'h0000_1000, 4'h2, resp);
+    if (cfg_shaped !== 1'b1 || cfg_prior !== 5'h10)
+      fail("SHAPE prior -16", {cfg_prior, 3'd0, cfg_shaped}, 32'h1001);
+    check_write_timing("SHAPE byte 1", cfg_start, 0);
+    check_read(10'h015, 0);
+    cfg_start = cfg_all;
+    timed_write(12'h058, 32'h1234_8002, 4'h3, 0, 0, answer);
+    reference_write(10'h016, 32'h1234_8002, 4'h3, resp);
+    if (cfg_shape_offset !== 16'h8002) fail("SHAPE_OFFSET", cfg_shape_offset, 32'h8002);
+    check_write_timing("SHAPE_OFFSET", cfg_start, 0);
+    timed_write(12'h058, 32'h0000_7F00, 4'h2, 1, 0, answer);
+    reference_write(10'h016, 32'h0000_7F00, 4'h2, resp);
+    check_read(10'h016, 0);
+    check_cfg();
 
     // TABLE_COMMIT moves all nine shadows in one cycle, and not before
     for (n = 0; n < 8; n = n + 1) begin
@@ -702,7 +742,7 @@ module tb_csr;
     // Random register traffic with every handshake order
     for (i = 0; i < 800; i = i + 1) begin
       t = $urandom_range(0, 99);
-      if (t < 60) word = $urandom_range(0, 10'h14);
+      if (t < 60) word = $urandom_range(0, 10'h16);
       else if (t < 75) word = 10'h040 + $urandom_range(0, 15);
       else word = $urandom_range(0, 1023);
       data = $urandom();

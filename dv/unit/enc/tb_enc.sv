@@ -43,6 +43,7 @@ module tb_enc;
       .cfg_forced_rate (cfg_forced_rate),
       .peer_request    (peer_request),
       .our_request     (our_request),
+      .cfg_shaped      (1'b0),
       .tx_rate         (tx_rate),
       .tx_next         (tx_next),
       .tx_pending      (tx_pending),

@@ -48,6 +48,8 @@ module tb_nyk_est #(
       .cfg_lane_class(cfg_lane_class),
       .cfg_threshold (cfg_threshold),
       .cfg_hysteresis(cfg_hysteresis),
+      .cfg_shaped(1'b0),
+      .cfg_shape_offset(16'd0),
       .our_request   (our_request),
       .estimate      (estimate),
       .estimate_valid(estimate_valid)

@@ -34,6 +34,7 @@ module tb_nyk_sync #(
   logic [  1:0] col_buffer;
   logic [  5:0] col_index;
   logic [LLR_W-1:0] col_llr;
+  logic [LIFT-1:0] col_hard;
   logic         close_valid;
   logic [  1:0] close_buffer;
   logic [  3:0] close_rate;
@@ -57,6 +58,8 @@ module tb_nyk_sync #(
       .s_llr_data        (s_llr_data),
       .s_llr_valid       (s_llr_valid),
       .cfg_hunt_threshold(cfg_hunt_threshold),
+      .cfg_shaped        (1'b0),
+      .cfg_prior         (5'd0),
       .time_now          (time_now),
       .fill_start        (fill_start),
       .fill_grant        (fill_grant),
@@ -65,6 +68,7 @@ module tb_nyk_sync #(
       .col_buffer        (col_buffer),
       .col_index         (col_index),
       .col_llr           (col_llr),
+      .col_hard          (col_hard),
       .close_valid       (close_valid),
       .close_buffer      (close_buffer),
       .close_rate        (close_rate),
@@ -166,6 +170,9 @@ module tb_nyk_sync #(
         for (int i = 0; i < LIFT; i++) begin
           lane_value = col_llr[5*i+:5];
           if (lane_value == -16) fail($sformatf("column %0d lane %0d holds -16", col_index, i));
+          // In the standard order the channel decisions are those of the column's LLRs.
+          if (col_hard[i] !== (lane_value <= 0))
+            fail($sformatf("column %0d lane %0d hard decision %0d", col_index, i, col_hard[i]));
         end
         $fwrite(log_file, "col %0d %0d %0d %h\n", now, col_buffer, col_index, col_llr);
       end

@@ -11,6 +11,7 @@ module nyk_buf_miter #(
     input wire [        `NYK_BUF_ID_W-1:0] col_buffer,
     input wire [           `NYK_COL_W-1:0] col_index,
     input wire [      `NYK_LLR_W*LIFT-1:0] col_llr,
+    input wire [                 LIFT-1:0] col_hard,
     input wire                             close_valid,
     input wire [        `NYK_BUF_ID_W-1:0] close_buffer,
     input wire [          `NYK_RATE_W-1:0] close_rate,
@@ -86,6 +87,7 @@ module nyk_buf_miter #(
       .clk(clk), .rst(rst), .time_now(side``_time_now), \
       .fill_start(fill_start), .fill_grant(side``_fill_grant), .fill_buffer(side``_fill_buffer), \
       .col_valid(col_valid), .col_buffer(col_buffer), .col_index(col_index), .col_llr(col_llr), \
+      .col_hard(col_hard), \
       .close_valid(close_valid), .close_buffer(close_buffer), .close_rate(close_rate), \
       .close_fill(close_fill), .close_stamp(close_stamp), \
       .abort_valid(abort_valid), .abort_buffer(abort_buffer), \
