@@ -531,6 +531,15 @@ model. The review cases added these directed tests:
        write past the end
      - CR-3
 
+The shaped line order has a loop bench of its own (``shape_loop_*`` in
+``dv/unit/shape``). The encoder line feeds the receiver through a clean
+channel in shaped mode, at every lifting size and at forced and followed
+rates. The bench checks the amplitude and sign lanes of every data frame on
+the line against the information bits sent, and every delivered frame
+against the frame sent, with no frame flagged. Some amplitude ones are sent
+with magnitude 1, so that the prior turns their sign, and CORRECTED_BITS
+must stay zero because the count sees the LLRs without the prior.
+
 Cover points
 ------------
 
