@@ -282,7 +282,7 @@ def segment_registers(run, segment, report):
     return regmap, registers, writes, reads
 
 
-def predict_with_settings(run, segment, llr_trace, report, summary):
+def predict_with_settings(run, segment, llr_trace, report, summary, setting=None):
     """Receive prediction with HUNT_THRESHOLD and EARLY_STOP as they were written in time.
 
     EARLY_STOP is sampled when a frame's decoding starts, which is after the
@@ -294,11 +294,12 @@ def predict_with_settings(run, segment, llr_trace, report, summary):
     lift = run["lift"]
     regmap, registers, _, _ = segment_registers(run, segment, report)
     if registers is None:
-        return 6, receiver.predict(llr_trace, lift)
+        return 6, receiver.predict(llr_trace, lift, setting=setting)
     threshold = hunt_threshold_by_position(llr_trace, registers, regmap)
     config = registers.changes(regmap.config)
     values = {bool(v & regmap.early_stop_mask) for _, v in config}
-    runs = {value: receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=value)
+    runs = {value: receiver.predict(llr_trace, lift, hunt_threshold=threshold, early_stop=value,
+                                    setting=setting)
             for value in values}
     decided = {f.stamp: f.decided_cycle
                for f in receiver.frames(llr_trace, lift, threshold).closed()}
