@@ -42,7 +42,7 @@ class RegisterMap:
             value("NYK_HYSTERESIS"): value("NYK_HYSTERESIS_VALUE_MASK"),
             value("NYK_IRQ_ENABLE"): value("NYK_IRQ_ALL"),
             value("NYK_SHAPE"): value("NYK_SHAPE_SHAPED_MASK") | value("NYK_SHAPE_PRIOR_MASK"),
-            value("NYK_SHAPE_OFFSET"): value("NYK_SHAPE_OFFSET_VALUE_MASK"),
+            value("NYK_SHAPE_OFFSET"): value("NYK_SHAPE_OFFSET_OFFSET_MASK"),
         }
         for address in self.thresholds:
             self.rw_mask[address] = value("NYK_THRESHOLD_VALUE_MASK")
