@@ -127,3 +127,147 @@ fewer when both decoders have already made 80 frame errors. The crossing is
 interpolated linearly in log FER between the highest point above the target
 and the next point at or below it (a point without errors counts as half an
 error). The full run takes about 10 minutes of CPU on two cores.
+
+Estimator in shaped mode
+------------------------
+
+In the shaped line order the estimator subtracts SHAPE_OFFSET from each
+estimate, and the estimate must still be within 0.3 dB of the true Es/N0
+over 6 to 16 dB with a demapper scale of 0.7 to 1.4. We measured the model
+with shaped data frames whose information columns 0..13 hold blocks of
+W ones per N = 128 bits, at W = 28, 37 and 46 (p = 0.22, 0.29 and 0.36),
+each with OFFSET = round(256 * 10 log10(5/(1 + 8p))) (665, 458 and 283).
+The true Es/N0 of a frame is the mean energy of the symbols it sends over
+the noise density. The rows give the Es/N0 of a fully shaped signal, which
+is the channel's Es/N0 of the uniform grid less the offset. Every point
+starts from reset and scores 100 frames after 64 settling frames, at each
+of the scales 0.7, 0.85, 1.0, 1.2 and 1.4. The figures were measured by
+``make accuracy`` (``model/est_accuracy.py --shaped W --rate e --frames
+100`` for each W and e).
+
+.. list-table:: Shaped mode at e = 0, largest error over the five scales in dB, with the frames beyond 0.3 dB of 500
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - W = 28
+     - W = 37
+     - W = 46
+   * - 6
+     - 1.09 (401)
+     - 1.15 (411)
+     - 0.95 (433)
+   * - 7
+     - 0.68 (211)
+     - 0.77 (394)
+     - 0.71 (436)
+   * - 8
+     - 0.39 (34)
+     - 0.55 (192)
+     - 0.53 (277)
+   * - 9
+     - 0.21 (0)
+     - 0.36 (3)
+     - 0.34 (12)
+   * - 10
+     - 0.22 (0)
+     - 0.21 (0)
+     - 0.26 (0)
+   * - 11
+     - 0.19 (0)
+     - 0.18 (0)
+     - 0.16 (0)
+   * - 12
+     - 0.23 (0)
+     - 0.23 (0)
+     - 0.18 (0)
+   * - 13
+     - 0.25 (0)
+     - 0.21 (0)
+     - 0.19 (0)
+   * - 14
+     - 0.47 (3)
+     - 0.23 (0)
+     - 0.22 (0)
+   * - 15
+     - 0.45 (400)
+     - 0.49 (3)
+     - 0.32 (1)
+   * - 16
+     - 1.43 (500)
+     - 0.61 (400)
+     - 0.52 (18)
+
+.. list-table:: Shaped mode at e = 8, largest error over the five scales in dB, with the frames beyond 0.3 dB of 500
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - W = 28
+     - W = 37
+     - W = 46
+   * - 6
+     - 0.61 (103)
+     - 0.45 (158)
+     - 0.60 (213)
+   * - 7
+     - 0.81 (386)
+     - 0.35 (3)
+     - 0.35 (6)
+   * - 8
+     - 0.87 (500)
+     - 0.57 (209)
+     - 0.32 (1)
+   * - 9
+     - 0.92 (500)
+     - 0.63 (438)
+     - 0.38 (38)
+   * - 10
+     - 0.97 (500)
+     - 0.71 (498)
+     - 0.46 (132)
+   * - 11
+     - 0.95 (500)
+     - 0.67 (500)
+     - 0.48 (206)
+   * - 12
+     - 0.94 (500)
+     - 0.66 (498)
+     - 0.44 (175)
+   * - 13
+     - 0.95 (500)
+     - 0.66 (498)
+     - 0.42 (168)
+   * - 14
+     - 1.12 (500)
+     - 0.74 (498)
+     - 0.51 (198)
+   * - 15
+     - 1.25 (500)
+     - 0.85 (489)
+     - 0.56 (174)
+   * - 16
+     - 2.26 (500)
+     - 1.16 (500)
+     - 0.50 (110)
+
+The target is not met at any of the three compositions. At e = 0 the
+estimate is within 0.3 dB from 9 or 10 dB up to 14 or 15 dB, and it misses
+at both ends of the range:
+
+* Below about 9 dB it reads high, with a bias of up to 1.02 dB. The
+  correction table is solved for equiprobable amplitude bits, and we have
+  not isolated which part of the estimate the biased amplitude lanes move.
+* At 16 dB the grid's Es/N0 is 16 dB plus the offset, above the top of the
+  correction table (about 17 dB), so the estimate stops at the table's top
+  and reads low by 1.43, 0.61 and 0.25 dB at W = 28, 37 and 46.
+
+At e = 8 every estimate also reads low, by 0.77, 0.50 and 0.29 dB at
+W = 28, 37 and 46 from 10 to 15 dB. The header and the eight extension
+columns, 136 of the frame's 584 beats, are sent on the uniform grid, so the
+frame carries more energy than a fully shaped signal, which the offset
+assumes. Note that 10 log10(0.767 + 0.233 * 10/(2 + 16p)) gives 0.76, 0.49
+and 0.29 dB, which accounts for the measured bias. Scored against a fully
+shaped signal instead (``--reference shaped``), the bias at 10 to 14 dB was
+within 0.08 dB at W = 37 in a shorter run of 20 frames a point.
+
+The RTL case ``shaped_estimator_z256`` checks that the block's estimates
+equal the model's with the offset, bit for bit. It does not score accuracy.

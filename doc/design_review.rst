@@ -437,3 +437,49 @@ CPR-01).
        have left keep the old rotation and the payload is always corrected.
      - ``cpr_cr05_gap_header`` (slot 0) and ``cpr_cr05_gap_header_slot2``
        (slot 2), each at and beyond the limit, ``cpr_gaps``
+
+Distribution matcher and shaped line order
+------------------------------------------
+
+The plan of the distribution matcher and the codec's shaped line order was
+reviewed in the same way. The failing cases below were fixed in the
+specification (``doc/dm_interface.rst`` and the section "Shaped line order"
+of ``doc/interface.rst``) before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DM-01
+     - The shaped line order depended on the rate. At a step from 2/3 to
+       6/7 with all four announcements lost, the receiver expects e = 8 and
+       puts the sign stream's start at information bit 4,608 instead of
+       3,584, so ten information and four parity columns are written under
+       wrong indexes from beat 31, and the frame fails although its length
+       is found later. At odd e a column was also split between the two
+       streams.
+     - high
+     - A layout that does not depend on the rate. In the first 28Z/16 beats
+       the amplitude lanes carry information columns 0..13 and the sign
+       lanes columns 14..27, both streams completing a column on the same
+       beat, and the extension columns follow in the standard order.
+     - ``model_shape`` (H.c = 0 at every rate after the order is undone,
+       the same line positions at every e), ``shaped_announce_lost``,
+       ``shaped_announce_lost_z256``, ``shaped_rates``,
+       ``shaped_rates_z256``, ``shaped_step_z256``
+   * - DM-05
+     - The estimator over-reads shaped signals by the energy ratio
+       10 log10(5/(1 + 8p)), 1.79 dB at W = 37 and about 2.2 dB at W = 32,
+       which breaks its 0.3 dB requirement and the rate loop's thresholds
+       in shaped mode.
+     - medium
+     - While SHAPE.SHAPED is 1 each estimate is sat16(x - OFFSET), with
+       SHAPE_OFFSET.OFFSET written for the composition.
+     - ``model_shape``, ``shaped_estimator_z256`` (estimates bit-exact
+       with the model), the shaped run of ``make accuracy``, which misses
+       the 0.3 dB target at W = 28, 37 and 46 (``doc/accuracy.rst``)

@@ -34,6 +34,16 @@ The testbench models what sits around the block:
   files name registers through ``sw/nyk_fec_regs.h``, so a name the header
   lacks fails the run, and accesses can be placed on an exact cycle.
 
+A case with a ``shape`` section runs in the shaped line order. The firmware
+model writes SHAPE_OFFSET and then SHAPE (SHAPED, and PRIOR from the
+composition unless the case gives one), and the case can add later writes
+of SHAPE on exact cycles. The peer sends shaped data frames from the frames
+that the case names, and both the peer and the ``s_info`` source fill
+information columns 0..13 with constant-composition blocks of W ones per
+N = Z/2 bits, so that the amplitude lanes carry the biased bits that the
+distribution matcher would send. The peer builds the shaped order in its own
+code, apart from the model. Fill frames stay in the standard order.
+
 Each run writes its traces to its own folder under ``build/top``: every
 ``s_llr`` beat, every ``m_info`` beat, every ``m_code`` beat, every accepted
 ``s_info`` beat, the CSR transactions and the peer's frames. Cycle numbers
@@ -108,6 +118,22 @@ Checks on the traces (``dv/scripts/check_top.py``):
   24Z bits of the fill sequence, whose state restarts at each reset and
   holds through data frames, and they are only sent when no complete
   information frame has been waiting for 200 cycles.
+* Shaped line order. SHAPE and SHAPE_OFFSET are followed from the effect
+  cycle of every accepted write. Each received data frame is modelled with
+  the SHAPED and PRIOR in force 16 cycles before its header's test beat. A
+  write closer to the test leaves both settings open, and the delivered
+  frame must then match the outcome of one of them. The model sorts the
+  LLRs back into columns, skips the descrambling of the amplitude lanes,
+  adds the prior to them and counts corrected bits without it, so the
+  decoder's outcome, ``tuser`` and CORRECTED_BITS check the decoder's input
+  LLRs bit for bit. Each of our data frames is read in the order that SHAPED
+  gives 4 cycles before its first beat, and must give H.c = 0 in NumPy after
+  that order and the masked scrambler are undone. A frame found in the
+  other order fails with its own message. While SHAPED is 1, every estimate
+  is the model's less SHAPE_OFFSET, saturated, with both registers taken in
+  the update cycle. The true Es/N0 of a shaped peer frame is the channel's
+  less 10 log10(5/(1 + 8p)), and shaped and standard frames are scored
+  apart.
 * Rate policy. The first frame after reset is at rate 8. Countdowns run 3, 2,
   1, 0 with CURRENT and NEXT held, the frame after COUNTDOWN 0 takes NEXT,
   and the rate never changes otherwise. A frame outside a countdown
@@ -468,6 +494,60 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
        STATUS read one cycle late)
      - Pass on the RTL, and fail on the copy in the STATUS check
      - 
+   * - ``shaped_rates``, ``shaped_rates_z256``
+     - Shaped mode from reset (W = 5 of 16 at LIFT = 32, W = 37 of 128 at
+       LIFT = 256). The peer steps through every rate at LIFT = 32 and
+       through 5, 2, 7, 0, 3, 6 and 1 at LIFT = 256, and requests a rate
+       sequence that moves our transmitter as widely
+     - Shaped frames delivered and sent at every rate listed, odd and even
+       e, every one of our data frames H.c = 0 after the shaped order is
+       undone
+     - DM-01
+   * - ``shaped_step_z256``
+     - Steps between 2/3 and 6/7 at 14 dB in shaped mode with early stop
+       off
+     - Three frames in their decode windows at once, every frame eight
+       iterations, slack against the schedule model
+     - DM-01
+   * - ``shaped_announce_lost``, ``shaped_announce_lost_z256``
+     - Rate steps (8 to 0, 0 to 6 and 6 to 1 at LIFT = 32, 8 to 0 at
+       LIFT = 256) whose four announcements all fail their CRC
+     - Every frame after the late-learnt step delivered unflagged with the
+       data that the peer sent
+     - DM-01
+   * - ``shaped_fill``
+     - Shaped mode with peer fill frames from the fill sequence, a control
+       word lost among them, and an idle source so that our transmitter
+       sends fill frames
+     - Fill frames received and sent in the standard order between shaped
+       data frames
+     - 
+   * - ``shaped_prior``, ``shaped_prior_z256``
+     - Shaped mode at rate 2/3 near its threshold, PRIOR 3 (W = 3 of 16)
+       at 11.5 dB and LIFT = 32, PRIOR 2 (W = 37 of 128) at 11 dB and
+       LIFT = 256
+     - The delivered outcome matches the model with the prior, and the
+       prior changes the outcome (iterations, corrected bits or flag) of at
+       least 10 and 8 frames against the model without it
+     - 
+   * - ``shaped_regs``
+     - Reads of SHAPE and SHAPE_OFFSET at reset and after writes with every
+       strobe pattern, no strobe, a PRIOR of -1 and SHAPED cleared for one
+       frame during traffic, and accesses next to the two addresses
+     - Register model of every read, traffic across the setting changes
+     - 
+   * - ``shaped_write_timing``
+     - Exact SHAPE writes whose effect falls 16 cycles before a header's
+       test beat, one cycle after it, 15, 13 and 12 cycles before it, and
+       one cycle before and in the decision cycle of our frames
+     - The firm cases take the setting exactly, the open ones match one of
+       the two
+     - 
+   * - ``shaped_estimator_z256``
+     - Shaped mode with W = 37 of 128 at a demapper scale of 0.85, 12 dB
+       and then 9 dB on the grid, ESTIMATE read every 150 cycles
+     - Every estimate equal to the model's less SHAPE_OFFSET
+     - DM-05
    * - ``top_second_*``, ``fw_second_*``
      - The cases named, in the second simulator from an unknown or random
        start state, including every loop, idle and reset case
@@ -578,6 +658,10 @@ at least once.
      - ``top_thru_down_z256``, ``top_thru_up_z256``
    * - Peer rate change made on our request
      - ``top_loop_snr``, ``top_loop_z256``
+   * - Shaped frames received and sent at every rate
+     - ``shaped_rates``
+   * - SHAPE written within 16 cycles of a header's test
+     - ``shaped_write_timing``
 
 
 Not covered here

@@ -333,6 +333,66 @@ Estimator and recommender
      - every top-level test
      - ``est_check`` (within 96 cycles)
 
+Shaped line order
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clause
+     - Rule
+     - Tests
+     - Check
+   * - Shaped line order
+     - amplitude lanes carry columns 0..13 and sign lanes columns 14..27 in
+       the first 28Z/16 beats, extension columns after them in the standard
+       order, the same at every rate
+     - ``model_shape``, ``shaped_rates``, ``shaped_rates_z256``
+     - ``test_shape`` lane and rate checks, ``parse_line`` (H.c = 0 after
+       the shaped order is undone)
+   * - Shaped line order
+     - amplitude lanes of the first 28Z/16 beats unscrambled, every other
+       bit scrambled with n = 16j + lane
+     - ``model_shape``, every ``shaped_`` test
+     - ``test_shape``, ``parse_line``, ``check_receive``
+   * - Shaped line order
+     - header and fill frames unchanged
+     - ``model_shape``, ``shaped_fill``
+     - ``parse_line`` (fill sequence), ``check_receive``
+   * - Shaped line order
+     - receiver sorts the LLRs back into columns, independent of the rate
+       learnt late
+     - ``shaped_announce_lost``, ``shaped_announce_lost_z256``,
+       ``shaped_step_z256``
+     - ``check_receive``, ``check_sent_data``
+   * - Shaped line order
+     - PRIOR added to amplitude lanes, -16 read as -15, saturated, not seen
+       by the estimator and the corrected-bit count
+     - ``model_shape``, ``shaped_prior``, ``shaped_prior_z256``,
+       ``shaped_regs``
+     - ``check_receive`` (outcome and ``tuser``), ``check_counters``
+       (CORRECTED_BITS), ``shape_check.prior_effect``
+   * - Shaped line order
+     - transmitter samples SHAPED at the frame decision, receiver SHAPED
+       and PRIOR at the header test, a write 16 cycles or more before the
+       test applies to that frame
+     - ``model_shape``, ``shaped_write_timing``
+     - ``parse_line``, ``check_receive`` (either setting inside the open
+       window)
+   * - Shaped line order
+     - ESTIMATE.ES_N0 = sat16(x - OFFSET) while SHAPED is 1, used by the
+       recommender
+     - ``model_shape``, ``shaped_estimator_z256``, every ``shaped_`` test
+     - ``est_check.check_estimator``
+   * - Shaped line order
+     - estimate within 0.3 dB of the true Es/N0 in shaped mode
+     - ``make accuracy`` (model)
+     - ``model/est_accuracy.py --shaped``, see the accuracy note
+   * - Registers
+     - SHAPE and SHAPE_OFFSET reset, read-back, byte strobes
+     - ``shaped_regs``, ``fw_policy``
+     - ``check_firmware.check_registers``
+
 Registers, events and counters
 ------------------------------
 

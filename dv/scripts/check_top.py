@@ -268,6 +268,7 @@ def check_receive(run, segment, report, summary):
     transactions = receiver.frames(llr_trace, lift, hunt_threshold=threshold, setting=setting)
     run["test_cycles"] = [f.header_test for f in transactions.frames if f.header_test >= 0]
     columns = {f.stamp: (f.columns, f.channel) for f in transactions.closed()}
+    variants = {f.stamp: f.variants for f in transactions.closed()}
     table = code.CodeTable(lift=lift)
 
     # STOPPED FRAMES
@@ -297,8 +298,14 @@ def check_receive(run, segment, report, summary):
             # A SHAPE write next to the header test leaves the frame's order open
             for other in want.get("alternatives", []) if problems else []:
                 option = dict(want, **other)
-                if not delivery_problems(option, seen):
+                stopped = None
+                if delivery_problems(option, seen):
+                    stopped = stopped_decode(
+                        table, variants[want["stamp"]][(other["shaped"], other["prior"])],
+                        option, seen, lift)
+                if stopped or not delivery_problems(option, seen):
                     want.update(other)
+                    want["stopped"] = stopped
                     problems = []
                     summary["shape_open_frames"] = summary.get("shape_open_frames", 0) + 1
                     report.note(f"seg {segment}: frame with stamp {want['stamp']} taken with "
@@ -316,6 +323,11 @@ def check_receive(run, segment, report, summary):
                 errors += 1
                 report.fail(f"seg {segment}: frame {k} (stamp {want['stamp']}): " +
                             "; ".join(problems))
+            elif want.get("stopped"):
+                stopped = want["stopped"]
+                report.note(f"seg {segment}: frame {k} (stamp {want['stamp']}) stopped "
+                            f"after {stopped['iterations']} of {want['iterations']} "
+                            f"iterations, flag {int(stopped['uncorrectable'])}")
         if errors >= 12:
             report.fail(f"seg {segment}: further receive mismatches not listed")
             break
