@@ -479,7 +479,13 @@ of ``doc/interface.rst``) before the RTL was written.
        in shaped mode.
      - medium
      - While SHAPE.SHAPED is 1 each estimate is sat16(x - OFFSET), with
-       SHAPE_OFFSET.OFFSET written for the composition.
+       SHAPE_OFFSET.OFFSET written for the composition. The offset is in
+       the design, but the accuracy target is still missed. The worst
+       single-frame errors are 1.43, 1.15 and 0.95 dB at e = 0 and 2.26,
+       1.16 and 0.60 dB at e = 8 for W = 28, 37 and 46. At e = 8 the
+       uniform header and extension columns dominate (a bias of -0.77,
+       -0.50 and -0.29 dB from 10 to 15 dB), at 16 dB the correction
+       table's top, and below 9 dB a bias of up to +1.02 dB.
      - ``model_shape``, ``shaped_estimator_z256`` (estimates bit-exact
-       with the model), the shaped run of ``make accuracy``, which misses
-       the 0.3 dB target at W = 28, 37 and 46 (``doc/accuracy.rst``)
+       with the model), the shaped run of ``make accuracy``
+       (``doc/accuracy.rst``)

@@ -131,9 +131,9 @@ Checks on the traces (``dv/scripts/check_top.py``):
   that order and the masked scrambler are undone. A frame found in the
   other order fails with its own message. While SHAPED is 1, every estimate
   is the model's less SHAPE_OFFSET, saturated, with both registers taken in
-  the update cycle. The true Es/N0 of a shaped peer frame is the channel's
-  less 10 log10(5/(1 + 8p)), and shaped and standard frames are scored
-  apart.
+  the update cycle. The true Es/N0 of a shaped peer frame is the mean
+  energy of its own symbols over the noise density, and shaped and standard
+  frames are scored apart.
 * Rate policy. The first frame after reset is at rate 8. Countdowns run 3, 2,
   1, 0 with CURRENT and NEXT held, the frame after COUNTDOWN 0 takes NEXT,
   and the rate never changes otherwise. A frame outside a countdown

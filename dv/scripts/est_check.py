@@ -282,8 +282,8 @@ def true_snr(run, segment_base, windows):
     """Es/N0 of the frame whose last beat closes each window, None when unknown, and
     whether that frame was shaped.
 
-    A shaped frame's Es/N0 lies below the channel's, which is that of the
-    uniform grid, by the composition's energy offset.
+    A shaped frame's Es/N0 is the mean energy of its own symbols over the
+    noise density, below the channel's, which is that of the uniform grid.
     """
     if run["case"].get("mode") == "loopback":
         value = run["case"].get("chan", {}).get("loopback_snr")
@@ -300,7 +300,7 @@ def true_snr(run, segment_base, windows):
             continue
         snr = found[0]["snr"]
         if found[0]["shaped"]:
-            snr -= shape_check.offset_db(run["case"])
+            snr += 10 * np.log10(shape_check.frame_energy(run["case"], found[0]) / 10)
         truth.append(snr)
         shaped.append(found[0]["shaped"])
     return truth, shaped

@@ -93,3 +93,24 @@ def write_positions(setting, test_cycles, frame_starts, summary):
     }
     for key, value in counts.items():
         summary[key] = summary.get(key, 0) + value
+
+
+def frame_energy(case, peer_frame):
+    """Mean symbol energy of a shaped peer frame, on the grid whose uniform energy is 10.
+
+    The header is counted from its own bits, the amplitude lanes of the
+    shaped beats carry exactly W ones per N, and the extension columns are
+    taken as uniform.
+    """
+    from nyk import channel, header
+    lift = case.get("lift", 32)
+    p = case["shape"]["weight"] / (lift // 2)
+    e = peer_frame["rate"]
+    word = header.control_word(e, peer_frame["next"], peer_frame["countdown"],
+                               peer_frame["request"])
+    head = header.header_bits(word, peer_frame["fill"])
+    head_energy = float(np.sum(np.abs(channel.qam16_modulate(head)) ** 2))
+    shaped_symbols = shape.shaped_beats(lift) * 4
+    extension_symbols = e * lift // 4
+    total = head_energy + shaped_symbols * 2 * (1 + 8 * p) + extension_symbols * 10.0
+    return total / (head.size // 4 + shaped_symbols + extension_symbols)

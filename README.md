@@ -288,6 +288,7 @@ between units. The carrier-phase recovery is laid out unit by unit as well
 | Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
 | Late close below full size | At Z below 256 a locked frame closes only when the next burst's header arrives, several hundred cycles after its stamp, so frames can be stopped at R - 200 after about six iterations, and with EARLY_STOP off every frame is. The specification allows it and the rate tests that need eight iterations run at Z = 256. |
 | Last frame before the line stops | A frame closes only once the position of the next header has been tested, so the last frame before the line goes quiet is delivered only when the line resumes (or at full size, when 128 more beats have arrived). At Z = 256 the line is valid in every cycle by the specification. |
+| Estimator accuracy in shaped mode | With SHAPE_OFFSET set for the composition the estimate still misses the 0.3 dB target at W = 28, 37 and 46 of 128 (worst single frame 0.60 to 2.26 dB, `make accuracy`, `doc/accuracy.rst`). The offset does not count the header and extension columns sent on the uniform grid, a shaped signal at 16 dB lies above the correction table, and below 9 dB the estimate reads high. |
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
 | Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
