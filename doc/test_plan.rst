@@ -548,9 +548,10 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
        and then 9 dB on the grid, ESTIMATE read every 150 cycles
      - Every estimate equal to the model's less SHAPE_OFFSET
      - DM-05
-   * - ``top_second_*``, ``fw_second_*``
+   * - ``top_second_*``, ``fw_second_*``, ``shaped_second_rates``
      - The cases named, in the second simulator from an unknown or random
-       start state, including every loop, idle and reset case
+       start state, including every loop, idle and reset case and
+       ``shaped_rates``
      - Every control output known after reset, and the checks above
      - 
 
