@@ -183,7 +183,8 @@ Checks on the traces (``dv/scripts/check_top.py``):
 Running
 -------
 
-``python3 dv/run_tests.py -k top_`` and ``-k fw_`` run every test below.
+``python3 dv/run_tests.py -k top_``, ``-k fw_`` and ``-k shaped_`` run every
+test below.
 ``python3 dv/scripts/run_top.py NAME`` runs one, building the simulator once
 per LIFT in ``build/top/z32`` or ``build/top/z256`` and rebuilding only when
 a source changes. A test passes only when the simulation and the trace
