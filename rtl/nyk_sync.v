@@ -52,7 +52,8 @@ module nyk_sync #(
   localparam [LLR_W-1:0] LLR_MOST_NEGATIVE = {1'b1, {(LLR_W - 1) {1'b0}}};
   localparam [LLR_W-1:0] LLR_LEAST = LLR_MOST_NEGATIVE + 1'b1;
   localparam [JOINED_W-1:0] NEXT_BEAT = LANES;
-  localparam DATA_W = 1 + BEAT_W + TIME_W;
+  localparam SHAPE_W = 1 + `NYK_SHAPE_PRIOR_W;
+  localparam DATA_W = 1 + BEAT_W + SHAPE_W + TIME_W;
   localparam LOW_W = COLUMN_W - BEAT_W;  // staged part of a standard column
 
   // The data waits for the hunter (four stages after its history), the tracker
@@ -66,6 +67,7 @@ module nyk_sync #(
   reg [BEAT_W-1:0] in_llr_reg;
   reg [SEQ_W-1:0] in_seq_reg;
   reg [TIME_W-1:0] in_stamp_reg;
+  reg [SHAPE_W-1:0] in_shape_reg;  // SHAPED and PRIOR as the beat was on s_llr
   reg [SEQ_W-1:0] seq_count_reg;
   reg [BEAT_W-1:0] clipped_llr;
   reg [LLR_W-1:0] raw_llr;
@@ -82,6 +84,7 @@ module nyk_sync #(
   always @(posedge clk) begin
     in_llr_reg   <= clipped_llr;
     in_stamp_reg <= time_now;
+    in_shape_reg <= {cfg_shaped, cfg_prior};
     in_seq_reg   <= seq_count_reg;
   end
 
@@ -191,7 +194,7 @@ module nyk_sync #(
   reg [DATA_W-1:0] ring_reg[0:RING_DEPTH-1];
   reg [DATA_W-1:0] ring_word;
   reg [DATA_W-1:0] delay_reg;
-  wire [DATA_W-1:0] delay_in = {in_valid_reg, in_llr_reg, in_stamp_reg};
+  wire [DATA_W-1:0] delay_in = {in_valid_reg, in_llr_reg, in_shape_reg, in_stamp_reg};
   integer entry;
 
   always @(*) begin
@@ -219,6 +222,7 @@ module nyk_sync #(
 
   wire delay_valid = delay_reg[DATA_W-1];
   wire [BEAT_W-1:0] delay_llr = delay_reg[DATA_W-2-:BEAT_W];
+  wire [SHAPE_W-1:0] delay_shape = delay_reg[TIME_W+:SHAPE_W];
   wire [TIME_W-1:0] delay_stamp = delay_reg[TIME_W-1:0];
 
   // REALIGN
@@ -229,6 +233,8 @@ module nyk_sync #(
   reg [BEAT_W-1:0] aligned_llr_reg;
   reg [SEQ_W-1:0] aligned_seq_reg;
   reg [TIME_W-1:0] aligned_stamp_reg;
+  reg [SHAPE_W-1:0] previous_shape_reg;
+  reg [SHAPE_W-1:0] aligned_shape_reg;  // setting as the beat of aligned lane 0 was on s_llr
   wire [2*BEAT_W-1:0] joined_llr = {delay_llr, previous_llr_reg};
   wire [JOINED_W-1:0] aligned_first =
       (lock_offset == {OFFSET_W{1'b0}}) ? NEXT_BEAT : {1'b0, lock_offset};
@@ -248,7 +254,11 @@ module nyk_sync #(
   endgenerate
 
   always @(posedge clk) begin
-    if (delay_valid) previous_llr_reg <= delay_llr;
+    if (delay_valid) begin
+      previous_llr_reg   <= delay_llr;
+      previous_shape_reg <= delay_shape;
+    end
+    aligned_shape_reg <= (lock_offset == {OFFSET_W{1'b0}}) ? delay_shape : previous_shape_reg;
     aligned_llr_reg   <= aligned_llr;
     aligned_stamp_reg <= delay_stamp;
   end
@@ -301,8 +311,6 @@ module nyk_sync #(
           .arm_seq         (start_seq),
           .arm_fill        (start_fill),
           .arm_abort       (start_abort),
-          .arm_shaped      (cfg_shaped),
-          .arm_prior       (cfg_prior),
           .decide          (decide_valid[index]),
           .decide_rate     (decide_rate[index*RATE_W+:RATE_W]),
           .drop            (drop_valid[index]),
@@ -310,6 +318,8 @@ module nyk_sync #(
           .beat_llr        (aligned_llr_reg),
           .beat_seq        (aligned_seq_reg),
           .beat_stamp      (aligned_stamp_reg),
+          .beat_shaped     (aligned_shape_reg[SHAPE_W-1]),
+          .beat_prior      (aligned_shape_reg[SHAPE_W-2:0]),
           .column_valid    (lane_column[index]),
           .column_amplitude(lane_amplitude[index]),
           .column_buffer   (lane_buffer[index*BUF_W+:BUF_W]),

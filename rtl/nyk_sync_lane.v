@@ -13,8 +13,6 @@ module nyk_sync_lane #(
     input  wire [                        SEQ_W-1:0] arm_seq,
     input  wire                                     arm_fill,
     input  wire                                     arm_abort,
-    input  wire                                     arm_shaped,
-    input  wire [           `NYK_SHAPE_PRIOR_W-1:0] arm_prior,
     input  wire                                     decide,
     input  wire [                  `NYK_RATE_W-1:0] decide_rate,
     input  wire                                     drop,
@@ -22,6 +20,8 @@ module nyk_sync_lane #(
     input  wire [               `NYK_LLR_BUS_W-1:0] beat_llr,
     input  wire [                        SEQ_W-1:0] beat_seq,
     input  wire [                  `NYK_TIME_W-1:0] beat_stamp,
+    input  wire                                     beat_shaped,
+    input  wire [           `NYK_SHAPE_PRIOR_W-1:0] beat_prior,
     output wire                                     column_valid,
     output wire                                     column_amplitude,
     output wire [                `NYK_BUF_ID_W-1:0] column_buffer,
@@ -101,7 +101,12 @@ module nyk_sync_lane #(
   wire [COL_W-1:0] column_limit = decided_reg ? FIRST_END_COLUMN + {RATE_PAD, rate_reg} : LAST_COLUMN;
   wire code_beat = active_reg && beat_valid && in_code;
   wire writing = code_beat && (column <= column_limit);
-  wire shaped_beat = shaped_reg && (code_position < SHAPED_BEATS);
+  // The setting of a frame is that of its header test beat, which is its
+  // first code beat in the aligned stream. That beat already takes it.
+  wire first_code = (position == HEADER_BEATS);
+  wire frame_shaped = first_code ? (beat_shaped && !fill_reg) : shaped_reg;
+  wire [PRIOR_W-1:0] frame_prior = first_code ? beat_prior : prior_reg;
+  wire shaped_beat = frame_shaped && (code_position < SHAPED_BEATS);
   wire [COL_SHIFT:0] half = code_position[COL_SHIFT:0];
   wire [COL_W-1:0] amplitude_column = {1'b0, code_position[COL_SHIFT+1+:COL_W-1]};
   wire column_end = writing && (shaped_beat ? (half == LAST_HALF) : (slot == LAST_SLOT));
@@ -123,8 +128,8 @@ module nyk_sync_lane #(
   // Amplitude lanes of shaped beats are sent unscrambled and take the prior.
   wire [LANES-1:0] negate = shaped_beat ? (pn_bits & ~AMPLITUDE_LANES) : pn_bits;
   wire [PRIOR_W-1:0] prior_least = {1'b1, {(PRIOR_W - 1) {1'b0}}};
-  wire signed [SUM_W-1:0] prior = (prior_reg == prior_least) ? LLR_LOW :
-      {{(SUM_W - PRIOR_W) {prior_reg[PRIOR_W-1]}}, prior_reg};
+  wire signed [SUM_W-1:0] prior = (frame_prior == prior_least) ? LLR_LOW :
+      {{(SUM_W - PRIOR_W) {frame_prior[PRIOR_W-1]}}, frame_prior};
   reg signed [SUM_W-1:0] prior_sum;
   reg [LANES-1:0] beat_hard;
 
@@ -259,6 +264,11 @@ module nyk_sync_lane #(
 
       if (column_end) columns_done_reg <= column + 1'b1;
 
+      if (active_reg && beat_valid && first_code) begin
+        shaped_reg <= beat_shaped && !fill_reg;
+        prior_reg  <= beat_prior;
+      end
+
       if (decide && active_reg) begin
         decided_reg <= 1'b1;
         rate_reg <= decide_rate;
@@ -293,8 +303,6 @@ module nyk_sync_lane #(
         buffer_reg <= arm_buffer;
         start_seq_reg <= arm_seq;
         fill_reg <= arm_fill;
-        shaped_reg <= arm_shaped && !arm_fill;
-        prior_reg <= arm_prior;
         decided_reg <= 1'b0;
         columns_done_reg <= {COL_W{1'b0}};
       end
