@@ -61,7 +61,7 @@ module nyk_sync_lane #(
   localparam END_COLUMNS = `NYK_EXT_MAX + 1;
   localparam END_W = 4;
   localparam [COL_W-RATE_W-1:0] RATE_PAD = 0;
-  localparam BUF_W_LOCAL = `NYK_BUF_ID_W;
+  localparam BUF_W = `NYK_BUF_ID_W;
 
   // SHAPED ORDER
   localparam HALF_W = `NYK_SHAPE_HALF_W;
@@ -194,7 +194,7 @@ module nyk_sync_lane #(
   // Its first and last halves are kept, because the next sign column has
   // overwritten the first staged half by then.
   reg [1:0] sign_wait_reg;
-  reg [BUF_W_LOCAL-1:0] sign_buffer_reg;
+  reg [BUF_W-1:0] sign_buffer_reg;
   reg [COL_W-1:0] sign_index_reg;
   reg [HALF_LLR_W-1:0] sign_first_reg;
   reg [HALF_LLR_W-1:0] sign_last_reg;
