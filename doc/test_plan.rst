@@ -121,8 +121,9 @@ Checks on the traces (``dv/scripts/check_top.py``):
 * Shaped line order. SHAPE and SHAPE_OFFSET are followed from the effect
   cycle of every accepted write. Each received data frame is modelled with
   the SHAPED and PRIOR in force 16 cycles before its header's test beat. A
-  write closer to the test leaves both settings open, and the delivered
-  frame must then match the outcome of one of them. The model sorts the
+  write that takes effect less than 16 cycles before or after the test
+  leaves both settings open, and the delivered frame must then match the
+  outcome of one of them. The model sorts the
   LLRs back into columns, skips the descrambling of the amplitude lanes,
   adds the prior to them and counts corrected bits without it, so the
   decoder's outcome, ``tuser`` and CORRECTED_BITS check the decoder's input
@@ -538,9 +539,10 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
      - Register model of every read, traffic across the setting changes
      - 
    * - ``shaped_write_timing``
-     - Exact SHAPE writes whose effect falls 16 cycles before a header's
-       test beat, one cycle after it, 15, 13 and 12 cycles before it, and
-       one cycle before and in the decision cycle of our frames
+     - Exact SHAPE writes whose effect falls 16 cycles before and 16
+       cycles after a header's test beat, 15, 13 and 12 cycles before it
+       and one cycle after it, and one cycle before and in the decision
+       cycle of our frames
      - The firm cases take the setting exactly, the open ones match one of
        the two
      - 

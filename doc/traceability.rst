@@ -374,8 +374,9 @@ Shaped line order
        (CORRECTED_BITS), ``shape_check.prior_effect``
    * - Shaped line order
      - transmitter samples SHAPED at the frame decision, receiver SHAPED
-       and PRIOR at the header test, a write 16 cycles or more before the
-       test applies to that frame
+       and PRIOR near the header test, a write 16 cycles or more before the
+       test applies to that frame and one 16 cycles or more after it does
+       not
      - ``model_shape``, ``shaped_write_timing``
      - ``parse_line``, ``check_receive`` (either setting inside the open
        window)

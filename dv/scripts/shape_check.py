@@ -86,8 +86,10 @@ def write_positions(setting, test_cycles, frame_starts, summary):
         "shape_writes_at_test_lead": sum(1 for e in effects for t in test_cycles
                                          if e == t - shape.TEST_LEAD),
         "shape_writes_in_test_window": sum(1 for e in effects for t in test_cycles
-                                           if t - shape.TEST_LEAD < e <= t),
+                                           if t - shape.TEST_LEAD < e < t + shape.TEST_LEAD),
         "shape_writes_after_test": sum(1 for e in effects for t in test_cycles if e == t + 1),
+        "shape_writes_at_test_lag": sum(1 for e in effects for t in test_cycles
+                                        if e == t + shape.TEST_LEAD),
         "shape_writes_before_decision": sum(1 for e in effects for d in decisions if e == d - 1),
         "shape_writes_at_decision": sum(1 for e in effects for d in decisions if e == d),
     }

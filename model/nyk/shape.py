@@ -15,7 +15,8 @@ OFFSET_BITS = 16
 # The encoder decides a frame this many cycles before its first beat.
 DECISION_LEAD = 4
 # A write that takes effect this many cycles before a header's test beat or
-# earlier applies to that frame.
+# earlier applies to that frame, and one this many cycles after it or later
+# does not.
 TEST_LEAD = 16
 
 
@@ -154,13 +155,13 @@ class Setting:
     def receive(self, test_cycle):
         """Every (SHAPED, PRIOR) that a frame whose header is tested in test_cycle can take.
 
-        A write in the TEST_LEAD cycles before the test may reach this frame
-        or the next.
+        A write that takes effect less than TEST_LEAD cycles before or after
+        the test may reach this frame or the next.
         """
         firm = [(effect, value) for effect, value in self.shape if effect <= test_cycle - TEST_LEAD]
         options = {self._split(firm[-1][1])}
         for effect, value in self.shape:
-            if test_cycle - TEST_LEAD < effect <= test_cycle:
+            if test_cycle - TEST_LEAD < effect < test_cycle + TEST_LEAD:
                 options.add(self._split(value))
         return sorted(options)
 

@@ -258,9 +258,10 @@ def test_corrected_bits_do_not_see_the_prior():
 # SELECTION PER FRAME
 def test_receive_setting_at_the_header_test():
     test = 5000
+    both = [(False, 0), (True, 2)]
     for effect, options in ((test - 17, [(True, 2)]), (test - 16, [(True, 2)]),
-                            (test - 15, [(False, 0), (True, 2)]), (test, [(False, 0), (True, 2)]),
-                            (test + 1, [(False, 0)])):
+                            (test - 15, both), (test, both), (test + 1, both), (test + 15, both),
+                            (test + 16, [(False, 0)])):
         setting = shape.Setting()
         setting.write(effect, False, 1 | 2 << 8)
         assert setting.receive(test) == options, (effect, setting.receive(test))
@@ -279,6 +280,11 @@ def test_receiver_takes_the_setting_of_each_header():
     for k in range(2, 9):
         frame = by_start[line.starts[k]]
         assert frame.options == ([(True, 0)] if k >= 6 else [(False, 0)]), (k, frame.options)
+    after = shape.Setting()
+    after.write(switch + 32, False, 1)
+    result = receiver.frames(line.trace, lift, guard=False, setting=after)
+    frame = {f.start: f for f in result.closed()}[line.starts[6]]
+    assert frame.options == [(False, 0)]
     late = shape.Setting()
     late.write(switch + 1, False, 1)
     result = receiver.frames(line.trace, lift, guard=False, setting=late)
