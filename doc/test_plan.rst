@@ -123,11 +123,10 @@ Checks on the traces (``dv/scripts/check_top.py``):
   the SHAPED and PRIOR in force 16 cycles before its header's test beat. A
   write that takes effect less than 16 cycles before or after the test
   leaves both settings open, and the delivered frame must then match the
-  outcome of one of them. The model sorts the
-  LLRs back into columns, skips the descrambling of the amplitude lanes,
-  adds the prior to them and counts corrected bits without it, so the
-  decoder's outcome, ``tuser`` and CORRECTED_BITS check the decoder's input
-  LLRs bit for bit. Each of our data frames is read in the order that SHAPED
+  outcome of one of them. The model sorts the LLRs back into columns, skips
+  the descrambling of the amplitude lanes, adds the prior to them and
+  counts corrected bits without it, so the decoder's outcome, ``tuser`` and
+  CORRECTED_BITS check the decoder's input LLRs bit for bit. Each of our data frames is read in the order that SHAPED
   gives 4 cycles before its first beat, and must give H.c = 0 in NumPy after
   that order and the masked scrambler are undone. A frame found in the
   other order fails with its own message. While SHAPED is 1, every estimate
@@ -499,8 +498,8 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
    * - ``shaped_rates``, ``shaped_rates_z256``
      - Shaped mode from reset (W = 5 of 16 at LIFT = 32, W = 37 of 128 at
        LIFT = 256). The peer steps through every rate at LIFT = 32 and
-       through 5, 2, 7, 0, 3, 6 and 1 at LIFT = 256, and requests a rate
-       sequence that moves our transmitter as widely
+       through 5, 2, 7, 0, 3, 6 and 1 at LIFT = 256, and its requests move
+       our transmitter through a similar sequence
      - Shaped frames delivered and sent at every rate listed, odd and even
        e, every one of our data frames H.c = 0 after the shaped order is
        undone
