@@ -125,8 +125,11 @@ Checks on the traces (``dv/scripts/check_top.py``):
   leaves both settings open, and the delivered frame must then match the
   outcome of one of them. The model sorts the LLRs back into columns, skips
   the descrambling of the amplitude lanes, adds the prior to them and
-  counts corrected bits without it, so the decoder's outcome, ``tuser`` and
-  CORRECTED_BITS check the decoder's input LLRs bit for bit. Each of our data frames is read in the order that SHAPED
+  counts corrected bits without it. The decoder's input LLRs are not traced,
+  so they are checked through the delivered bits, ``tuser`` and
+  CORRECTED_BITS of the model's decoding, which a wrong LLR changes only
+  near the threshold. The prior cases run there, and a prior off by one
+  fails ``shaped_prior`` in 11 checks (tried on a copy of its traces). Each of our data frames is read in the order that SHAPED
   gives 4 cycles before its first beat, and must give H.c = 0 in NumPy after
   that order and the masked scrambler are undone. A frame found in the
   other order fails with its own message. While SHAPED is 1, every estimate
