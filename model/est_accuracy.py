@@ -45,7 +45,12 @@ def line_frame(e, rng, fill=False, fill_source=None, weight=None):
 
 
 def window(esn0_db, scale, e, rng, fill=False, fill_source=None, weight=None):
-    """One frame of port beats, (beats, 16) signed LLRs, and the frame's own Es/N0.
+    """One frame of port beats, (beats, 16) signed LLRs."""
+    return window_and_snr(esn0_db, scale, e, rng, fill, fill_source, weight)[0]
+
+
+def window_and_snr(esn0_db, scale, e, rng, fill=False, fill_source=None, weight=None):
+    """One frame of port beats and the frame's own Es/N0.
 
     The channel's Es/N0 is that of the uniform grid, whose symbol energy is
     10. The frame's own value counts the energy that its symbols carry.
@@ -71,7 +76,7 @@ def run(esn0_db, scale, e, frames, rng, fill=False, weight=None, reference="fram
     errors = np.full(frames, np.nan)
     offset = None if weight is None else shape.energy_offset(weight, BLOCK)
     for index in range(frames):
-        llr, own = window(esn0_db, scale, e, rng, fill, source, weight)
+        llr, own = window_and_snr(esn0_db, scale, e, rng, fill, source, weight)
         value = state.frame(estimator.histogram_array(llr), offset)
         truth = esn0_db
         if weight is not None:
