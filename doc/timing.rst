@@ -398,6 +398,52 @@ As before, the negative unit figures are border flops whose receivers are in
 other units, and across the whole design every path has at least the +2 ps
 of the whole.
 
+Shaped line order run
+---------------------
+
+The shaped line order adds the sign stream to the encoder line, the second
+staging, the prior and the column-write order to the ``nyk_sync`` lanes, the
+channel decisions on ``col_hard`` and the offset of ``nyk_est``. ``make
+synth`` on it gives 492,857 cells, 91,395 registers and 171,676 um2, and by
+the estimate of the layout it misses the clock by 7 ps over the whole design.
+The latest path runs in ``nyk_sync``, from ``u_hunter.result_seq[10]`` to
+``u_tracker.header_seq_reg[11]``, logic that the change did not touch. The
+worst path of each unit alone is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Path
+   * - ``nyk_enc``
+     - +29.2
+     - ``line.take`` to ``ev_frame_sent``
+   * - ``nyk_sync``
+     - -5.2
+     - ``col_valid`` to its port
+   * - ``nyk_buf``
+     - -6.5
+     - ``u_read.chk_post_b_reg[1188]`` to its port
+   * - ``nyk_dec``
+     - -13.8
+     - ``u_check.check_uncorrectable`` to its port
+   * - ``nyk_est``
+     - +6.2
+     - ``u_frame.table_index_reg[5]`` to ``u_frame.cell_variance_reg[1]``
+   * - ``nyk_out``
+     - +5.4
+     - ``rot_shift`` to ``read_shift_reg[0]``
+   * - ``nyk_csr``
+     - +4.1
+     - ``increment_reg[8][0]`` to
+       ``g_counter[8].event_counter.snapshot_value[19]``
+
+The new path from a lane's position through the prior and the write select
+to ``col_hard`` has +3.8 ps in ``nyk_sync`` alone. The design therefore
+misses 600 MHz by 7 ps before layout with this change. The layout has not
+been run on it.
+
 What is left out
 ----------------
 
