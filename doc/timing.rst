@@ -440,9 +440,12 @@ worst path of each unit alone is:
        ``g_counter[8].event_counter.snapshot_value[19]``
 
 The new path from a lane's position through the prior and the write select
-to ``col_hard`` has +3.8 ps in ``nyk_sync`` alone. The design therefore
-misses 600 MHz by 7 ps before layout with this change. The layout has not
-been run on it.
+to ``col_hard`` has +3.8 ps in ``nyk_sync`` alone. A second run at higher
+synthesis effort missed by 38 ps on a counter path of ``nyk_csr``, from
+``increment_reg[7][0]`` to ``g_counter[7].event_counter.snapshot_value[17]``,
+which the change did not touch either. The design therefore misses 600 MHz
+before layout with this change, by 7 ps in the default run, and the layout
+has not been run on it.
 
 What is left out
 ----------------
