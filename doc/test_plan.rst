@@ -622,6 +622,13 @@ against the frame sent, with no frame flagged. Some amplitude ones are sent
 with magnitude 1, so that the prior turns their sign, and CORRECTED_BITS
 must stay zero because the count sees the LLRs without the prior.
 
+The ``shape_loop_*_lost_*`` cases switch the forced rate with the control
+words of every announcing frame sent inverted, so the receiver finds the new
+length by itself. From 2/3 to 6/7 the frames end early. From 6/7 to 2/3 a
+tentative copy is written beside the longer frame, and below Z = 256 the
+bench requires that some standard column waited behind an amplitude or sign
+column of the other lane.
+
 Cover points
 ------------
 

@@ -35,7 +35,8 @@ def build(lift):
     inputs = sources + [os.path.join(ROOT, "rtl", "nyk_defs.vh"), os.path.abspath(__file__)]
     with open(os.path.join(work, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        if os.path.exists(binary) and os.path.getmtime(binary) >= max(map(os.path.getmtime, inputs)):
+        newest = max(map(os.path.getmtime, inputs))
+        if os.path.exists(binary) and os.path.getmtime(binary) >= newest:
             return work
         command = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-Wno-fatal",
                    "-Wno-lint", "-Wno-style", "--top-module", "tb_nyk_shape_loop",
@@ -47,6 +48,9 @@ def build(lift):
             if subprocess.call(command, stdout=log, stderr=subprocess.STDOUT) != 0:
                 print(open(os.path.join(work, "build.log")).read()[-3000:])
                 raise SystemExit("FAIL build")
+        # The binary is dated by the sources it was built from, so an edit
+        # made during the build is picked up by the next run.
+        os.utime(binary, (newest, newest))
     return work
 
 
@@ -59,11 +63,15 @@ def main():
     parser.add_argument("--magnitude", type=int, default=7)
     parser.add_argument("--weak", type=int, default=16)
     parser.add_argument("--forced", type=int, default=-1)
+    parser.add_argument("--switch", type=int, default=-1)
+    parser.add_argument("--lose", type=int, default=0)
+    parser.add_argument("--need-overlap", type=int, default=0)
     args = parser.parse_args()
     work = build(args.lift)
     command = [os.path.join(work, "obj", "tb"), f"+frames={args.frames}", f"+prior={args.prior}",
                f"+magnitude={args.magnitude}", f"+weak={args.weak}", f"+forced={args.forced}",
-               f"+seed={args.seed}", "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+               f"+seed={args.seed}", f"+switch={args.switch}", f"+lose={args.lose}",
+               f"+need_overlap={args.need_overlap}", "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
     if COVERAGE:
         os.makedirs(COVERAGE, exist_ok=True)
         name = f"shape_loop_z{args.lift}_s{args.seed}.dat"

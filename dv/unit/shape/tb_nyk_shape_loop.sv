@@ -27,6 +27,8 @@ module tb_nyk_shape_loop #(
   int prior = 3;
   int weak_every = 16;  // amplitude ones sent with magnitude 1, so the prior flips them
   int forced_rate = -1;
+  int switch_rate = -1;  // forced rate taken after a third of the frames
+  int lose = 0;  // control words of announcing frames sent inverted
   int seed = 1;
   int errors = 0;
 
@@ -181,6 +183,7 @@ module tb_nyk_shape_loop #(
   logic [127:0] line_header;
   logic [INFO_BITS-1:0] line_frame;
   logic [14:0] scrambler_state;
+  bit announcing = 1'b0;
 
   function automatic logic [79:0] channel(input logic [15:0] bits, input logic [15:0] faint);
     logic [79:0] llr;
@@ -193,15 +196,19 @@ module tb_nyk_shape_loop #(
 
   always @(posedge clk) begin
     logic [15:0] faint;
+    bit inverted;
     logic [15:0] pn;
     int payload;
     faint = '0;
+    inverted = 1'b0;
     if (m_code_valid) begin
       payload = line_beat - 8;
       if (line_beat < 8) begin
         line_header[16*line_beat+:16] = m_code_data;
         scrambler_state = 15'h7FFF;
       end
+      if (line_beat == 4) announcing = (m_code_data[7:4] != m_code_data[3:0]);
+      inverted = (lose != 0) && announcing && (line_beat >= 4) && (line_beat < 8);
       for (int lane = 0; lane < 16; lane++) begin
         pn[lane] = scrambler_state[14] ^ scrambler_state[13];
         if (line_beat >= 8) scrambler_state = {scrambler_state[13:0], pn[lane]};
@@ -233,7 +240,24 @@ module tb_nyk_shape_loop #(
       line_beat = (line_beat + 1 == line_length) ? 0 : line_beat + 1;
     end
     s_llr_valid <= m_code_valid;
-    s_llr_data  <= channel(m_code_data, faint);
+    if (inverted) s_llr_data <= channel(~m_code_data, faint);
+    else s_llr_data <= channel(m_code_data, faint);
+  end
+
+  // COLUMN WRITE OVERLAPS
+  // Cycles in which a standard column of one lane waits behind an amplitude
+  // or sign column, which happens while a tentative copy overlaps a frame.
+  int waits_behind_shaped = 0;
+  int two_lanes_active = 0;
+  int need_overlap = 0;
+
+  always @(posedge clk) begin
+    if (!rst && (dut.u_sync.standard_wait != 2'b00) &&
+        ((dut.u_sync.lane_column & dut.u_sync.lane_amplitude) != 2'b00 ||
+         dut.u_sync.lane_sign != 2'b00))
+      waits_behind_shaped++;
+    if (!rst && dut.u_sync.g_lane[0].u_lane.active_reg && dut.u_sync.g_lane[1].u_lane.active_reg)
+      two_lanes_active++;
   end
 
   // SINK
@@ -267,6 +291,9 @@ module tb_nyk_shape_loop #(
     void'($value$plusargs("weak=%d", weak_every));
     void'($value$plusargs("forced=%d", forced_rate));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("switch=%d", switch_rate));
+    void'($value$plusargs("lose=%d", lose));
+    void'($value$plusargs("need_overlap=%d", need_overlap));
     void'($urandom(seed));
     source_frame = random_frame();
     repeat (4) @(posedge clk);
@@ -287,6 +314,10 @@ module tb_nyk_shape_loop #(
     $display("locked at cycle %0d", cycle);
     source_on = 1'b1;
 
+    if (switch_rate >= 0) begin
+      while (frames_received < frames_wanted / 3 && cycle < TIMEOUT_CYCLES) @(posedge clk);
+      axi_write(12'h004, {23'd1, 4'(switch_rate), 3'd0, 1'b1});
+    end
     while (frames_received < frames_wanted && cycle < TIMEOUT_CYCLES) @(posedge clk);
     repeat (200) @(posedge clk);
 
@@ -300,12 +331,17 @@ module tb_nyk_shape_loop #(
     axi_read(12'h11C, value);
     if (value == 0) fail("CHECKED_BITS 0");
     axi_read(12'h124, value);
-    if (value != 0) fail($sformatf("CONTROL_WORDS_FAILED %0d", value));
+    if (lose == 0 && value != 0) fail($sformatf("CONTROL_WORDS_FAILED %0d", value));
+    if (lose != 0 && value == 0) fail("no control word was lost");
     axi_read(12'h128, value);
     if (value != 0) fail($sformatf("HEADERS_MISSED %0d", value));
     axi_read(12'h010, value);
     $display("status %h, sent %0d, received %0d, line frames checked %0d", value, frames_sent,
              frames_received, line_frames_checked);
+    $display("cycles with both lanes active %0d, standard columns waiting behind shaped ones %0d",
+             two_lanes_active, waits_behind_shaped);
+    if (need_overlap != 0 && waits_behind_shaped == 0)
+      fail("no standard column waited behind a shaped one");
     if (frames_received != frames_wanted) fail("not every frame was delivered");
     if (line_frames_checked < frames_wanted) fail("not every data frame was checked on the line");
     if (errors == 0) $display("PASS");
