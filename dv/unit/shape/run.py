@@ -35,8 +35,8 @@ def build(lift):
     inputs = sources + [os.path.join(ROOT, "rtl", "nyk_defs.vh"), os.path.abspath(__file__)]
     with open(os.path.join(work, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        newest = max(map(os.path.getmtime, inputs))
-        if os.path.exists(binary) and os.path.getmtime(binary) >= newest:
+        newest = max(os.stat(path).st_mtime_ns for path in inputs)
+        if os.path.exists(binary) and os.stat(binary).st_mtime_ns >= newest:
             return work
         command = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-Wno-fatal",
                    "-Wno-lint", "-Wno-style", "--top-module", "tb_nyk_shape_loop",
@@ -50,7 +50,7 @@ def build(lift):
                 raise SystemExit("FAIL build")
         # The binary is dated by the sources it was built from, so an edit
         # made during the build is picked up by the next run.
-        os.utime(binary, (newest, newest))
+        os.utime(binary, ns=(newest, newest))
     return work
 
 
