@@ -514,6 +514,57 @@ of ``doc/interface.rst``) before the RTL was written.
        the same line positions at every e), ``shaped_announce_lost``,
        ``shaped_announce_lost_z256``, ``shaped_rates``,
        ``shaped_rates_z256``, ``shaped_step_z256``
+   * - DM-02
+     - The dematcher's lanes were sized for the average. All 28 blocks of a
+       frame arrive in the first 56 beats of its 96-beat burst, and after a
+       step from 2/3 to 6/7 two bursts come only 200 cycles apart. With the
+       nine lanes of the throughput rule and two or three blocks per lane a
+       simple model gives 527 to 721 cycles back to back and 783 to 909 at
+       the step, against at most 512 and a latency fixed per composition.
+     - high
+     - The receive lanes are sized for the burst apart from the transmit
+       lanes: 20 lanes of 3 blocks, so that the blocks of two frames 200
+       cycles apart all start as they arrive, each taking 3(N - 1) + 9
+       cycles. The packet's last beat is at t + 480 for every composition
+       and spacing, with at least 35 cycles of margin at LIFT = 256.
+     - ``dm_bursts_200``, ``dm_bursts_200_extremes``, ``dm_back_to_back``
+       (every packet's cycle against the model), ``dm_unit_burst_z256``,
+       ``dm_unit_crowd_z256``, ``dm_unit_rx_chain``, and the checkers'
+       latency assertions
+   * - DM-03
+     - Exhaustively at N = 16, W = 4 and a range of 8 bits every path reads
+       at least 10 input bits, so the plan's condition allowed k = 18,
+       while C(16, 4) = 1,820 and outputs collide from k = 11. Taking the
+       top k bits of the index returns x - 1 for 929 of 1,024 inputs at
+       k = 10. A block of the wrong weight drives the range to 0 and the
+       normalizing loop never ends.
+     - high
+     - k(W) is the largest k with R_end(y) 2^k <= 2^(12 + s(y)) for every
+       output y, from a dynamic program over every reachable state (a
+       generated table); the inverse is the round-up with its carry across
+       all k bits; once w = 0 or w = n the dematcher forces the remaining
+       bits and flags a weight error.
+     - ``dm_model_bijection_n16``, ``dm_model_injectivity_n16``,
+       ``dm_model_round_trip_n128``, ``dm_model_round_up``,
+       ``dm_model_wrong_weight_n16``, ``dm_unit_exhaustive_z32``,
+       ``dm_unit_errors_z32``, ``dm_unit_errors_z256``,
+       ``dm_weight_errors``, ``dm_weight_errors_edges``; the
+       matcher-dematcher proof at a small N is open
+   * - DM-04
+     - W written from 37 to 40 at both ends. Up to four frames matched at
+       37 are in flight, decode with a zero syndrome and leave unflagged
+       with D(40) bits where D(37) were sent, so the client's stream is
+       silently corrupted. The same holds for every frame when the two
+       ends differ.
+     - high
+     - A weight error flags its packet (WEIGHT_ERROR and BAD), and a frame
+       matched at one W and dematched at another W >= 1 always has one. A
+       receive composition change starts a guard of GUARD frames flagged
+       CHANGE, which covers a change to or from W = 0, and firmware changes
+       the receiver first towards shaping and the transmitter first back.
+     - ``dm_w_change``, ``dm_w_zero_change``, ``dm_w_mismatch``,
+       ``dm_guard``, ``dm_system_w_mismatch``,
+       ``dm_system_shape_mismatch``
    * - DM-05
      - The estimator over-reads shaped signals by the energy ratio
        10 log10(5/(1 + 8p)), 1.79 dB at W = 37 and about 2.2 dB at W = 32,
