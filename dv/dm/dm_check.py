@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+"""Compare a run folder's port traces of nyk_dm with the model, cycle by cycle."""
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "model"))
+
+from cpr.traces import read_transfers  # noqa: E402
+from dm import model, traces  # noqa: E402
+
+USER_BAD = 8
+
+
+def bits_of(word):
+    return [(int(word) >> j) & 1 for j in range(64)]
+
+
+def seen_packets(outputs, start, end):
+    """Packets on m_data in one epoch: (last cycle, client bits, tuser of the last beat)."""
+    packets = []
+    bits = []
+    for cycle in np.flatnonzero(outputs["m_data_tvalid"][start:end]) + start:
+        user = int(outputs["m_data_tuser"][cycle])
+        bits += bits_of(outputs["m_data_tdata"][cycle])[:(user >> 8) & 0x7F]
+        if outputs["m_data_tlast"][cycle]:
+            packets.append((int(cycle), bits, user))
+            bits = []
+    return packets
+
+
+class Report:
+    def __init__(self, shown):
+        self.shown = shown
+        self.lines = []
+        self.counts = {}
+
+    def __call__(self, field, cycle, expected, seen):
+        self.counts[field] = self.counts.get(field, 0) + 1
+        if len(self.lines) < self.shown:
+            self.lines.append(f"cycle {cycle}: {field} expected {expected} seen {seen}")
+
+
+# PORTS AND REGISTERS
+def compare_ports(result, outputs, transfers, report):
+    fields = ("m_data_tvalid", "m_data_tlast", "m_data_tuser", "m_data_tdata")
+    length = result.length
+    differ = np.zeros(length, bool)
+    for name in fields:
+        differ |= np.asarray(outputs[name][:length], np.uint64) != \
+            np.asarray(getattr(result, name)[:length], np.uint64)
+    for cycle in np.flatnonzero(differ):
+        wanted = [int(getattr(result, name)[cycle]) for name in fields]
+        seen = [int(outputs[name][cycle]) for name in fields]
+        report("m_data", int(cycle),
+               "valid {} last {} user {:04x} data {:016x}".format(*wanted),
+               "valid {} last {} user {:04x} data {:016x}".format(*seen))
+    for cycle in np.flatnonzero(outputs["irq"][:length] != result.irq[:length]):
+        report("irq", int(cycle), int(result.irq[cycle]), int(outputs["irq"][cycle]))
+    for cycle, text in result.tx_errors:
+        report("m_info", cycle, "a frame the specification allows", text)
+
+    reads = writes = lost = 0
+    for transfer, response in zip(transfers, result.responses):
+        t = transfer["t"]
+        if response is None:
+            lost += 1
+            continue
+        if transfer["kind"] == "W":
+            writes += 1
+            if response != transfer["bresp"]:
+                report("bresp", t, f"{response} (W {transfer['addr']:03x} {transfer['wdata']:08x} "
+                       f"strobes {transfer['wstrb']:x})", transfer["bresp"])
+        else:
+            reads += 1
+            rdata, rresp = response
+            if rdata != transfer["rdata"]:
+                report("rdata", t, f"{rdata:08x} (R {transfer['addr']:03x})",
+                       f"{transfer['rdata']:08x}")
+            if rresp != transfer["rresp"]:
+                report("rresp", t, f"{rresp} (R {transfer['addr']:03x})", transfer["rresp"])
+    return reads, writes, lost
+
+
+# FIGURES
+def latency_and_integrity(result, outputs, meta, report, summary):
+    """Latency of every packet on the port, paired in order with the frames that give one.
+
+    The pairing is by order, so a packet that comes early or late still gives
+    its measured figure. A frame matched at another W than the receiver's must
+    leave flagged on the port, whatever the model says.
+    """
+    frames = [f for f in result.rx_frames if f.delivered]
+    rst = np.asarray(result.writes.rst, bool)
+    ends = [int(c) for c in np.flatnonzero(outputs["m_data_tvalid"][:result.length]
+                                           & outputs["m_data_tlast"][:result.length])
+            if not rst[c]]
+    if len(ends) != len(frames):
+        report("packets", result.length - 1, f"{len(frames)} packets", f"{len(ends)}")
+    latencies = []
+    mismatched = unflagged = 0
+    for frame, cycle in zip(frames, ends):
+        latencies.append(cycle - frame.end)
+        source = meta.get(frame.first)
+        if source is None or source["w"] == frame.weight:
+            continue
+        mismatched += 1
+        if not outputs["m_data_tuser"][cycle] & USER_BAD:
+            unflagged += 1
+            report("integrity", cycle, f"BAD on the packet of a frame matched at W = "
+                   f"{source['w']} and received at W = {frame.weight}", "BAD low")
+    summary["packets"] = len(frames)
+    summary["packets_seen"] = len(ends)
+    summary["latency"] = sorted(set(latencies))
+    summary["flagged"] = sum(1 for f in frames if f.bad)
+    summary["weight_error_blocks"] = sum(f.block_errors for f in frames)
+    summary["mismatched_frames"] = mismatched
+    summary["mismatched_unflagged"] = unflagged
+    spacing = [b.end - a.end for a, b in zip(frames, frames[1:])]
+    summary["closest_frames"] = min(spacing) if spacing else None
+
+
+def system_check(folder, result, inputs, outputs, report, summary):
+    """Every unflagged packet holds the client bits of the frame sent in its place."""
+    delivered = 0
+    flagged = 0
+    unflagged_mismatched = 0
+    received_weight = {f.last_cycle: f.weight for f in result.rx_frames}
+    for start, end in model.epochs_of(result.writes.rst):
+        taken = np.flatnonzero(outputs["s_data_tready"][start:end]
+                               & inputs["s_data_tvalid"][start:end]) + start
+        stream = []
+        for cycle in taken:
+            stream += bits_of(inputs["s_data_tdata"][cycle])
+        sent = [f for f in result.tx_frames if start <= f.end < end and f.weight is not None
+                and hasattr(f, "position")]
+        packets = seen_packets(outputs, start, end)
+        if len(packets) > len(sent):
+            report("system", packets[len(sent)][0], f"at most {len(sent)} packets",
+                   f"{len(packets)}")
+        for number, (cycle, bits, user) in enumerate(packets[:len(sent)]):
+            frame = sent[number]
+            if user & USER_BAD:
+                flagged += 1
+                continue
+            if frame.weight != received_weight.get(cycle, frame.weight):
+                unflagged_mismatched += 1
+            size = model.payload_size(frame.weight, result.lift)
+            wanted = stream[frame.position:frame.position + size]
+            if bits != wanted:
+                differ = next((i for i in range(min(len(bits), len(wanted)))
+                               if bits[i] != wanted[i]), min(len(bits), len(wanted)))
+                report("system", cycle, f"packet {number} of {len(wanted)} client bits from "
+                       f"stream bit {frame.position}",
+                       f"{len(bits)} bits, first difference at bit {differ}")
+            else:
+                delivered += len(bits)
+    headers = []
+    with open(os.path.join(folder, "sys_headers.trc")) as handle:
+        for line in handle:
+            parts = [int(p) for p in line.split()]
+            if parts:
+                headers.append(parts)
+    first_data = next((h[0] for h in headers if not h[1]), None)
+    summary["delivered_bits"] = delivered
+    summary["system_flagged"] = flagged
+    summary["system_unflagged_mismatched"] = unflagged_mismatched
+    summary["data_headers"] = sum(1 for h in headers if not h[1])
+    summary["fill_after_data"] = sum(1 for h in headers if h[1] and first_data is not None
+                                     and h[0] > first_data)
+    summary["announcements_lost"] = sum(1 for h in headers if h[5])
+    summary["rates_sent"] = sorted(set(h[2] for h in headers if not h[1]))
+    codec_reads = {}
+    with open(os.path.join(folder, "sys_axi.trc")) as handle:
+        for line in handle:
+            parts = line.split()
+            if len(parts) == 6 and parts[2] == "R":
+                codec_reads[f"codec{parts[1]}_{parts[3]}"] = int(parts[4], 16)
+    summary["codec_reads"] = codec_reads
+
+
+def compare(folder, shown):
+    with open(os.path.join(folder, "dm_case.json")) as handle:
+        case = json.load(handle)
+    lift = case.get("lift", 256)
+    inputs = traces.read_inputs(os.path.join(folder, "dm_in.trc"))
+    outputs = traces.read_outputs(os.path.join(folder, "dm_out.trc"))
+    transfers = read_transfers(os.path.join(folder, "dm_axi.trc"))
+    length = min(len(inputs["rst"]), len(outputs["irq"]))
+    inputs = {name: value[:length] for name, value in inputs.items()}
+    outputs = {name: value[:length] for name, value in outputs.items()}
+    meta = {}
+    meta_path = os.path.join(folder, "rx_frames.json")
+    if os.path.exists(meta_path):
+        with open(meta_path) as handle:
+            meta = {int(k): v for k, v in json.load(handle).items()}
+
+    report = Report(shown)
+    result = model.run(inputs, outputs, transfers, lift)
+    result.lift = lift
+    summary = {"cycles": length}
+    summary["reads"], summary["writes"], summary["lost_transfers"] = \
+        compare_ports(result, outputs, transfers, report)
+    summary["tx_frames"] = sum(1 for f in result.tx_frames if f.weight is not None)
+    weights = {}
+    for frame in result.tx_frames:
+        if frame.weight is not None:
+            weights[str(frame.weight)] = weights.get(str(frame.weight), 0) + 1
+    summary["tx_frames_by_w"] = weights
+    masked = dict(inputs)
+    masked["s_info_tvalid"] = inputs["s_info_tvalid"] & (1 - inputs["rst"])
+    received = []
+    for epoch in model.epochs_of(inputs["rst"]):
+        received += model.receive(epoch, masked, result.writes, lift)
+    summary["framing_errors"] = sum(1 for f in received if f.enabled and f.framing_error)
+    summary["ignored_frames"] = sum(1 for f in received if not f.enabled)
+    summary["underrun_cycles"] = int(np.sum(outputs["s_data_tready"] & (1 - inputs["s_data_tvalid"])
+                                            & (1 - inputs["rst"])))
+    summary["client_beats"] = int(np.sum(outputs["s_data_tready"] & inputs["s_data_tvalid"]
+                                         & (1 - inputs["rst"])))
+    latency_and_integrity(result, outputs, meta, report, summary)
+    if os.path.exists(os.path.join(folder, "sys_headers.trc")):
+        system_check(folder, result, inputs, outputs, report, summary)
+    return case, report, summary
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--show", type=int, default=12, help="differences printed")
+    args = parser.parse_args()
+    try:
+        case, report, summary = compare(args.folder, args.show)
+    except (OSError, ValueError, IndexError, KeyError) as error:
+        print(f"dm_check: FAIL: {type(error).__name__}: {error}")
+        return 1
+    for line in report.lines:
+        print(line)
+    with open(os.path.join(args.folder, "dm_summary.json"), "w") as handle:
+        json.dump(summary, handle, indent=1)
+    total = sum(report.counts.values())
+    detail = ", ".join(f"{name} {count}" for name, count in report.counts.items())
+    print(f"dm_check: {summary['cycles']} cycles, {summary['tx_frames']} transmit frames, "
+          f"{summary['packets']} packets ({summary['flagged']} flagged), "
+          f"{summary['reads']} reads, {summary['writes']} writes, receive latency "
+          f"{summary['latency']}, {total} differences" + (f" ({detail})" if detail else ""))
+    if "delivered_bits" in summary:
+        print(f"dm_check: through the codec {summary['delivered_bits']} client bits delivered, "
+              f"{summary['system_flagged']} packets flagged, {summary['data_headers']} data "
+              f"frames sent at rates {summary['rates_sent']}, {summary['fill_after_data']} fill "
+              f"frames after the first data frame, {summary['announcements_lost']} "
+              f"announcements corrupted")
+
+    # The case states what it must exercise, so that a run that does nothing
+    # cannot pass.
+    failed = total > 0
+    for key, wanted in case.get("expect", {}).items():
+        if key.endswith("_min"):
+            name = key[:-4]
+            if (summary.get(name) or 0) < wanted:
+                print(f"dm_check: FAIL: {name} is {summary.get(name)}, the case needs at "
+                      f"least {wanted}")
+                failed = True
+        elif summary.get(key) != wanted:
+            print(f"dm_check: FAIL: {key} is {summary.get(key)}, the case expects {wanted}")
+            failed = True
+    if not summary["reads"]:
+        print("dm_check: FAIL: the case reads no register")
+        failed = True
+    if failed:
+        return 1
+    print("dm_check: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
++incdir+rtl
+dv/tb/nyk_tb_pkg.sv
+dv/dm/tb/nyk_dm_tb.sv
