@@ -42,6 +42,21 @@ they leave the matcher, and a frame whose last block and last raw beat are
 written is offered to the codec, oldest first, under ``m_info_tready``. A
 buffer is granted again to ``nyk_dm_in`` once its last beat has been taken.
 
+The raw beats and the blocks are written into two stores, because the raw
+beats of one frame and the blocks of the same or the other frame can arrive
+in the same cycle and a store has one write port. The raw store holds both
+buffers whole (2 x 24Z/64 words of 64 bits), since a frame at W = 0 is raw
+throughout. The block store holds the 28 blocks of each buffer in rows of
+max(N, 64) bits, so a row is one block at Z >= 128 and gathers two or four
+blocks at Z = 64 and Z = 32. A frame at W >= 1 reads its first 28N/64 beats
+from the block store and the rest from the raw store.
+
+``nyk_dm_in`` keeps the client bits in a register of max(N, 64) + 64 bits
+with the first stream bit at the top. In each cycle it either appends a beat
+or takes a block or a raw beat, never both, so that each path holds one
+barrel shift. A frame needs at most 96 appends and 96 takes, well inside the
+shortest frame period.
+
 Receive
 -------
 
@@ -64,6 +79,29 @@ the packet: a gearbox joins the results' k(W) bits and then the raw bits read
 back from the deframe buffer into 64-bit beats. A timer started at the frame's
 last beat on ``s_info`` fixes the packet's first beat at
 t + 448 - (ceil(D(W)/64) - 1). The frame's buffers are freed after its packet.
+
+The gearbox works in two parts, so no wide shift depends on a running
+position within one cycle. The packer (``nyk_dm_out_pack``) places each result
+at its bit position as it arrives, with one right shift by 64 + N - k - f over
+three pipeline stages (f is the fill of the current word), and writes every
+completed 64-bit word into an even and an odd word store, so a result of more
+than 64 bits can complete two words at once. The part word left after block
+27 is kept in a register. At the packet's time the sequencer reads the words
+and then the raw beats, and the raw beats are shifted up by r = 28k mod 64 over
+two stages, each filling its top with the carry of the beat before.
+
+Every shaped frame that the deframer stores is announced with ``store_valid``,
+so the output unit knows the slot and k(W) of each result before it arrives.
+A frame that ends in a framing error can already have blocks in the
+dematcher. The deframer reports their number with ``abort_valid``, and the
+output unit drops that many results before it frees the buffer.
+
+The receive side holds two frames. By the codec's release latencies, frames
+two apart leave the codec at least 656 cycles apart (two periods of 456 cycles
+less the largest step of the release latency, 256 cycles), so a buffer is
+always free when a frame begins. A frame that still finds both buffers held is
+discarded as a framing error, and a packet whose start falls within the one
+being sent is dropped. Neither can happen within the codec's release rule.
 
 Sizing
 ------
@@ -95,6 +133,9 @@ Unit interfaces
 
 Every valid below is a single-cycle pulse with its data, and none has a ready
 unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
+The units take the parameter ``LIFT``, and the lanes also ``LANES`` and
+``INTERLEAVE`` (TX_LANES and TX_INTERLEAVE, or RX_LANES and RX_INTERLEAVE, of
+the top).
 
 .. list-table::
    :header-rows: 1
@@ -114,6 +155,10 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
      - ``block_valid``, ``block_data`` (N, the block's first input bit at bit
        N-1, zeros below its k(W) bits), ``block_weight`` (7); ``block_ready``
        from the matcher (a lane slot is free)
+   * - nyk_dm_in
+     - nyk_dm_csr
+     - ``tx_underrun`` (a cycle with ``s_data_tready`` high and
+       ``s_data_tvalid`` low)
    * - nyk_dm_match
      - nyk_dm_frame
      - ``match_valid``, ``match_data`` (N, output bit i at bit i), in block
@@ -131,12 +176,20 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
        bits), ``result_weight_error``, in block order
    * - nyk_dm_deframe
      - nyk_dm_out
-     - ``frame_valid`` at a frame's last beat with ``frame_weight`` (7),
-       ``frame_change``, ``frame_uncorrectable``, ``frame_rate`` (4),
-       ``frame_buffer``; ``raw_read_*`` read port of the frame buffers
+     - ``store_valid`` with ``store_buffer``, ``store_weight`` (7) in the
+       cycle after the first beat of a frame that is stored;
+       ``abort_valid`` with ``abort_buffer``, ``abort_blocks`` (5, the blocks
+       already handed to the dematcher) in the cycle after the beat that ends a
+       stored frame with a framing error; ``frame_valid`` in the cycle after a
+       frame's last beat with ``frame_weight`` (7), ``frame_change``,
+       ``frame_uncorrectable``, ``frame_rate`` (4), ``frame_buffer``;
+       ``raw_read_*`` read port of the frame buffers (``raw_read_enable``,
+       ``raw_read_buffer``, ``raw_read_addr`` (beat), ``raw_read_data`` (64)
+       one cycle later)
    * - nyk_dm_out
      - nyk_dm_deframe
-     - ``buffer_free`` with ``buffer_index`` after a packet's last beat
+     - ``buffer_free`` with ``buffer_index`` in the cycle of a packet's last
+       beat, or after the last result of a frame with a framing error
    * - nyk_dm_out
      - nyk_dm_csr
      - ``rx_packet_done``, ``rx_packet_shaped``, ``rx_packet_bad``,
@@ -149,6 +202,24 @@ unless listed. Settings reach the units from ``nyk_dm_csr`` as plain levels.
      - units
      - ``tx_enable``, ``tx_weight``, ``rx_enable``, ``rx_weight``,
        ``rx_guard``
+
+The block handshake into the matcher is a transfer in the cycle in which
+``block_valid`` is high, and ``nyk_dm_in`` raises it only in a cycle in which
+``block_ready`` is high. ``raw_read_data`` is valid in the cycle after
+``raw_read_enable``, with ``raw_read_addr`` the beat of the frame and
+``raw_read_buffer`` its buffer.
+
+``nyk_dm_csr`` registers every event pulse once before the counters, as the
+codec's registers do, and sets an IRQ_STATUS bit at the end of the pulse's
+cycle. The pulses therefore come in the cycle that the Counters table of the
+interface specification names: ``rx_packet_*`` in the cycle of the packet's
+last beat and ``rx_framing_error`` in that of the beat that ends the frame.
+``rx_frame_begin`` and ``rx_begin_weight`` come in the cycle of the frame's
+first beat on ``s_info``, so STATUS.RX_W holds the W from the next cycle.
+``rx_busy`` is read as it is, so it must already be the level that
+STATUS.RX_BUSY shows in that cycle. The AXI4-Lite handshake sits in
+``nyk_dm_axil``, which holds the address and data until both have arrived and
+returns the response that the register decode gives.
 
 The checkers bound to the top (``dv/checkers/nyk_dm_checker.sv``) hold the
 concurrent assertions on every handshake, the weight of every matcher block,
