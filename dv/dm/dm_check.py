@@ -129,6 +129,7 @@ def system_check(folder, result, inputs, outputs, report, summary):
     """Every unflagged packet holds the client bits of the frame sent in its place."""
     delivered = 0
     flagged = 0
+    unflagged = 0
     unflagged_mismatched = 0
     received_weight = {f.last_cycle: f.weight for f in result.rx_frames}
     for start, end in model.epochs_of(result.writes.rst):
@@ -148,6 +149,7 @@ def system_check(folder, result, inputs, outputs, report, summary):
             if user & USER_BAD:
                 flagged += 1
                 continue
+            unflagged += 1
             if frame.weight != received_weight.get(cycle, frame.weight):
                 unflagged_mismatched += 1
             size = model.payload_size(frame.weight, result.lift)
@@ -169,6 +171,7 @@ def system_check(folder, result, inputs, outputs, report, summary):
     first_data = next((h[0] for h in headers if not h[1]), None)
     summary["delivered_bits"] = delivered
     summary["system_flagged"] = flagged
+    summary["system_unflagged"] = unflagged
     summary["system_unflagged_mismatched"] = unflagged_mismatched
     summary["data_headers"] = sum(1 for h in headers if not h[1])
     summary["fill_after_data"] = sum(1 for h in headers if h[1] and first_data is not None

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Write random distribution matcher cases on fixed seeds into dv/tests/cases."""
+import argparse
+import json
+import os
+import random
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+
+
+def period(rate):
+    return 456 + 16 * rate
+
+
+def random_case(seed):
+    rng = random.Random(seed)
+    lift = rng.choice([32, 256, 256])
+    top = lift // 4
+    cycles = 9000
+    tx = rng.randint(0, top)
+    rx = rng.choice([tx, tx, rng.randint(0, top)])
+    guard = rng.randint(0, 15)
+    fw = [[20, "write", "TX_COMPOSITION", f"{tx:x}"],
+          [20, "write", "RX_COMPOSITION", f"{rx | guard << 8:x}"],
+          [30, "write", "IRQ_ENABLE", f"{rng.randint(0, 15):x}"]]
+
+    # Frames keep the codec's spacing: the last beats of neighbours at least
+    # 200 cycles apart and of frames two apart at least 656.
+    frames = []
+    rate = rng.randint(0, 8)
+    before = 0
+    kinds = ["good"] * 8 + ["plus_one", "minus_one", "random"]
+    for index in range(12):
+        if rng.random() < 0.2:
+            rate = rng.randint(0, 8)
+        spacing = period(rate)
+        if rng.random() < 0.15:
+            spacing = max(200, 656 - before)
+        item = {"w": rng.choice([rx] * 5 + [tx, rng.randint(0, top)]), "rate": rate,
+                "kind": rng.choice(kinds), "block": rng.randint(0, 27),
+                "place": rng.randint(0, 40), "uncorrectable": int(rng.random() < 0.1)}
+        if rng.random() < 0.1:
+            item["framing"] = rng.choice(["early", "missing", "long"])
+            item["position"] = rng.randint(0, 24 * lift // 64 - 2)
+        if index == 0:
+            item["at"] = 600
+        else:
+            item["spacing"] = spacing
+        frames.append(item)
+        before = spacing
+
+    # Settings that change in traffic
+    for _ in range(rng.randint(0, 3)):
+        at = rng.randint(500, cycles - 1000)
+        if rng.random() < 0.5:
+            fw.append([at, "write", "TX_COMPOSITION", f"{rng.randint(0, top):x}"])
+        else:
+            fw.append([at, "write", "RX_COMPOSITION", f"{rng.randint(0, top) | guard << 8:x}"])
+    if rng.random() < 0.3:
+        at = rng.randint(500, cycles - 2000)
+        fw += [[at, "write", "CONTROL", f"{rng.randint(0, 3):x}"],
+               [at + rng.randint(100, 1500), "write", "CONTROL", "3"]]
+    fw.sort(key=lambda op: op[0])
+
+    case = {
+        "generated_by": "dv/dm/random_cases.py",
+        "seed": seed,
+        "lift": lift,
+        "cycles": cycles,
+        "client": {"data": rng.choice(["random"] * 4 + ["zero", "one"]),
+                   "gap": round(rng.uniform(0.0, 0.4), 2),
+                   "idle": [[0, 150], sorted(rng.sample(range(1000, cycles), 2))]},
+        "codec": {"ready": round(rng.uniform(0.3, 1.0), 2)},
+        "fw": fw,
+        "rx": frames,
+        "counters": [rng.randint(2000, 6000), cycles - 300],
+        "status_every": rng.randint(150, 900),
+    }
+    if rng.random() < 0.4:
+        case["rst"] = [[rng.randint(2000, cycles - 1000), rng.randint(1, 4)]]
+        case["firmware"] = {"first_access": 1}
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("seeds", nargs="+", type=int)
+    args = parser.parse_args()
+    for seed in args.seeds:
+        path = os.path.join(CASES, f"dm_random_{seed}.json")
+        with open(path, "w") as handle:
+            json.dump(random_case(seed), handle, indent=1)
+            handle.write("\n")
+        print(path)
+    return 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())
