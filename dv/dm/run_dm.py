@@ -32,7 +32,7 @@ COUNTERS = ["TX_FRAMES", "TX_BLOCKS", "TX_UNDERRUNS", "RX_FRAMES", "RX_BLOCKS",
 
 
 # BUILD
-def source_lists(system, rtl_list, log):
+def source_lists(system, rtl_list, log, checkers=True):
     """The design, checker and testbench file lists, or None when one is missing."""
     lists = [rtl_list]
     if system:
@@ -45,7 +45,9 @@ def source_lists(system, rtl_list, log):
         if missing:
             log("missing sources: " + ", ".join(os.path.relpath(p, ROOT) for p in missing))
             return None
-    if os.path.exists(CHECKER_LIST):
+    if not checkers:
+        log("note: building without the bound checkers")
+    elif os.path.exists(CHECKER_LIST):
         lists.append(CHECKER_LIST)
     else:
         log("note: no checker list dv/checkers/nyk_dm_checkers.f, building without bound checkers")
@@ -53,10 +55,10 @@ def source_lists(system, rtl_list, log):
     return lists
 
 
-def build(system, lift, rtl_list, build_root, log):
+def build(system, lift, rtl_list, build_root, log, checkers=True):
     """Compile once per source hash and LIFT, and reuse the binary while nothing changed."""
     coverage = COVERAGE and not system
-    lists = source_lists(system, rtl_list, log)
+    lists = source_lists(system, rtl_list, log, checkers)
     if lists is None:
         return None
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
@@ -85,6 +87,8 @@ def build(system, lift, rtl_list, build_root, log):
         folder += "_" + os.path.splitext(os.path.basename(rtl_list))[0]
     if coverage:
         folder += "_cov"
+    if not checkers:
+        folder += "_bare"
     folder = os.path.join(build_root, "dm", folder)
     os.makedirs(folder, exist_ok=True)
     binary = os.path.join(folder, "obj", "sim")
@@ -334,6 +338,8 @@ def main():
     parser.add_argument("case", help="case name in dv/tests/cases or a path to a case file")
     parser.add_argument("--rtl-list", default=None, help="design file list (default rtl/nyk_dm.f)")
     parser.add_argument("--build-dir", default=BUILD_ROOT)
+    parser.add_argument("--no-checkers", action="store_true",
+                        help="leave the bound checkers out (netlist runs)")
     args = parser.parse_args()
 
     path = args.case if os.path.exists(args.case) else os.path.join(CASES, args.case + ".json")
@@ -352,7 +358,7 @@ def main():
     def log(message):
         print(f"[{name}] {message}", flush=True)
 
-    binary = build(system, lift, rtl_list, build_root, log)
+    binary = build(system, lift, rtl_list, build_root, log, not args.no_checkers)
     if binary is None:
         log("FAIL: no simulator binary")
         return 1
