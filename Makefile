@@ -57,7 +57,7 @@ lint-cpr-slang:
 	  [ $$status -eq 0 ] && grep -q " 0 warnings" $(BUILD_DIR)/slang_cpr.log
 
 # The distribution matcher in both sizes
-.PHONY: lint-dm-verilator lint-dm-slang elab-dm
+.PHONY: lint-dm-verilator lint-dm-slang elab-dm test-dm
 
 lint: lint-dm-verilator lint-dm-slang
 
@@ -83,6 +83,10 @@ COVERAGE_DATA ?=
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) $(if $(COVERAGE_DATA),--coverage $(COVERAGE_DATA) --all)
+
+# Distribution matcher suite alone and chained with the codec
+test-dm:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) -k dm_
 
 # LINE AND BRANCH COVERAGE OF THE RTL
 coverage:
