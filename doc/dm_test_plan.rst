@@ -1,0 +1,192 @@
+Distribution matcher test plan
+==============================
+
+The top-level testbench of the distribution matcher (``nyk_dm_tb``) drives
+the block only through its ports and compares every output cycle, every
+register read and every write response with the bit-exact model
+(``model/dm/model.py``). It is SystemVerilog with plain classes and tasks,
+reuses the codec testbench's package and runs in Verilator with assertions
+on, the bound checkers of ``dv/checkers/nyk_dm_checkers.f`` and a random
+initial state. The same bench, built with ``NYK_DM_SYSTEM``, chains the block
+with two codecs in shaped mode.
+
+Testbench
+---------
+
+The block bench models what sits around the block:
+
+* A client source on ``s_data`` with random, all-zero or all-one data. It
+  holds a beat until it is taken, and idles at random and in scripted
+  windows, which gives underruns and resumes.
+* A codec stand-in. ``m_info_tready`` is high with a given probability and
+  low in scripted windows. The receive bursts on ``s_info`` come from a
+  schedule that ``dv/dm/run_dm.py`` writes from the case: each frame is
+  matched at its own W by the model's matcher from seeded client bits, or is
+  random, or has one 1 too many or one too few in a chosen block. Frames
+  are placed by the cycle of their first beat or by the distance between
+  last beats (456 at 6/7, 584 at 2/3, 200 after a rate step). The schedule
+  also sets the rate, iterations and uncorrectable flag in ``s_info_tuser``,
+  early, missing and late ``tlast`` and gaps inside a burst. Between beats
+  the data, ``tlast`` and ``tuser`` lines carry noise.
+* A firmware model on AXI4-Lite with random delays between the channels, or
+  accesses placed on an exact cycle, at any time in traffic. Case files name
+  registers through ``sw/nyk_dm_regs.h``.
+* Resets in traffic of any length. The last reset cycle can present a write
+  and a read, so both are taken in the first cycle after reset.
+
+Every run writes ``dm_in.trc`` (every input), ``dm_out.trc`` (every output)
+and ``dm_axi.trc`` (every AXI4-Lite transfer) to ``build/dm/runs/<case>``.
+
+The system bench replaces the stand-in with a near codec that encodes the
+block's frames and a far codec that decodes them and returns them on
+``s_info``, both at LIFT = 256. Each has its own SHAPE, SHAPE_OFFSET and
+CONFIG, written by a codec firmware script. The near line goes through the
+16QAM mapping of the line (bits 4m..4m+3 of a beat are sI, aI, sQ, aQ of slot
+m), AWGN and the max-log demapper with the reference gain of 1.75. The far
+codec's own line returns to the near codec without noise. The bench logs
+every header on the near line and can corrupt the control words of a given
+number of rate announcements on their way to the far end.
+
+Checks
+------
+
+In the simulation:
+
+* Readies, valids and ``irq`` are low in every cycle with ``rst`` high, no
+  control output is unknown out of reset, and the AXI4-Lite readies are high
+  in the first cycle after reset.
+* ``m_data`` carries zero data, ``tlast`` and ``tuser`` while
+  ``m_data_tvalid`` is low.
+* ``m_info`` holds its beat until it is taken, keeps ``tvalid`` high from a
+  frame's first beat to its last and has 24Z/64 beats a frame.
+* AXI4-Lite responses are held until taken, and an access unanswered for 256
+  cycles fails.
+* A transmit direction that neither takes a client beat nor offers a frame
+  for the case's watchdog time fails, and so does a run that does not reach
+  its last cycle.
+
+After the run, ``dv/dm/dm_check.py`` runs the model over the traced inputs
+and the transmit handshakes and compares:
+
+* ``m_data_tvalid``, ``tlast``, ``tuser`` and ``tdata`` in every cycle,
+  which fixes every packet's content, order and flags and puts its last beat
+  at t + 448.
+* ``irq`` in every cycle, and every write response, read value and read
+  response.
+* Every frame on ``m_info``, which must be the matcher's output for the next
+  client bits at a W that TX_COMPOSITION held in the window that the
+  specification allows, with no client bit lost or repeated.
+* Integrity on the port itself, apart from the model: the packet of every
+  frame matched at another W than the receiver's must have BAD set.
+
+Each case also states figures that its run must reach, such as the number
+of packets, flagged packets and framing errors, the latencies seen and the
+closest spacing of frames, so a run that does less than its case says fails.
+Packets on the port are paired with the model's frames in order, so that a
+packet out of place still gives its measured latency.
+
+Through the codec, the check also requires:
+
+* Every packet without BAD holds exactly the client bits of the transmitted
+  frame in its place, in order.
+* With the client valid in every cycle, no fill frame on the near line after
+  the first data frame, counted from the logged headers.
+
+Cases
+-----
+
+Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
+``python3 dv/dm/run_dm.py dm_<name>`` and listed in
+``dv/tests/suite.d/dm.txt``. ``make test-dm`` runs them all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+     - Target
+   * - dm_smoke
+     - A short run at W = 37 in both directions
+     - Exactness
+   * - dm_w0, dm_w1, dm_w64, dm_w37
+     - W = 0, 1, N/2 and 37 in both directions, client gaps at 37
+     - Exactness
+   * - dm_zero_data, dm_one_data
+     - All-zero and all-one client data at W = 37
+     - Exactness
+   * - dm_back_to_back
+     - 14 frames at 6/7 with their last beats 456 cycles apart
+     - Receive latency
+   * - dm_bursts_200
+     - Frames at 2/3 and steps to 6/7 with two bursts 200 cycles apart,
+       four times
+     - Receive latency
+   * - dm_bursts_200_extremes
+     - The same spacing at W = 1 and W = 64
+     - Receive latency
+   * - dm_weight_errors, dm_weight_errors_edges
+     - Blocks with one 1 too many and one too few at the first, middle and
+       last block, a random frame, and W = 1 and 64
+     - Integrity
+   * - dm_w_mismatch
+     - Frames matched at 37 received at 40
+     - Integrity
+   * - dm_w_change, dm_w_zero_change, dm_guard
+     - A change of W in traffic at both ends, to and from W = 0 in the
+       order the specification gives, and GUARD of 0, 1, 8 and 15
+     - Integrity
+   * - dm_uncorrectable
+     - Frames with the codec's uncorrectable flag
+     - Integrity
+   * - dm_backpressure
+     - ``m_info_tready`` at 60 % and long low windows
+     - Exactness
+   * - dm_underrun
+     - Client idle windows of thousands of cycles and of three cycles, the
+       UNDERRUN event and its clear
+     - Exactness
+   * - dm_tx_enable, dm_rx_enable
+     - Either direction switched off and on in traffic, frames ignored
+     - Exactness
+   * - dm_reset_traffic
+     - Resets of 1, 3 and 5 cycles in traffic, one inside a burst, each with
+       an access in the first cycle after it
+     - Exactness
+   * - dm_framing
+     - Early, missing and late ``tlast``, gaps inside a burst
+     - Exactness
+   * - dm_registers
+     - Every register, strobes, refused values, read-only and unmapped
+       addresses, snapshot, clear and both, W1C, exact-cycle accesses and
+       STATUS polled through a frame
+     - Exactness
+   * - dm_z32_w8, dm_z32_w3, dm_z32_w0_reset
+     - LIFT = 32 at W = N/2, 3 and 0, with bursts 200 apart, backpressure
+       and a reset inside a burst
+     - Exactness, receive latency
+   * - dm_random_301..303
+     - Random cases on fixed seeds from ``dv/dm/random_cases.py``
+     - Exactness, integrity
+   * - dm_system_rate_steps
+     - Shaped mode at W = 37, rates 2/3 to 6/7 and back in steps
+     - Transmit throughput, exactness
+   * - dm_system_lost_announcements
+     - A step from 2/3 to 6/7 with all four announcements lost
+     - Exactness through the codec
+   * - dm_system_odd_even
+     - Extension counts 3, 4 and 7 in shaped mode at W = 20
+     - Exactness through the codec
+   * - dm_system_shape_mismatch
+     - Near codec shaped, far codec not
+     - Integrity
+   * - dm_system_w_mismatch
+     - W = 37 sent and W = 40 received through the codec
+     - Integrity
+   * - dm_system_throughput_w0, _w1, _w37, _w64
+     - Client always valid at four W, at 6/7, a step to 2/3 and back
+     - Transmit throughput
+
+Results
+-------
+
+Results are filled in below from runs of ``make test-dm``.
