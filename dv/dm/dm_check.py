@@ -54,16 +54,13 @@ def compare_ports(result, outputs, transfers, report):
     for name in fields:
         differ |= np.asarray(outputs[name][:length], np.uint64) != \
             np.asarray(getattr(result, name)[:length], np.uint64)
-    # The bench starts the design from random values, which the first edge of
-    # reset clears, so the first cycle of the simulation is not compared.
-    differ[0] = False
     for cycle in np.flatnonzero(differ):
         wanted = [int(getattr(result, name)[cycle]) for name in fields]
         seen = [int(outputs[name][cycle]) for name in fields]
         report("m_data", int(cycle),
                "valid {} last {} user {:04x} data {:016x}".format(*wanted),
                "valid {} last {} user {:04x} data {:016x}".format(*seen))
-    for cycle in np.flatnonzero(outputs["irq"][1:length] != result.irq[1:length]) + 1:
+    for cycle in np.flatnonzero(outputs["irq"][:length] != result.irq[:length]):
         report("irq", int(cycle), int(result.irq[cycle]), int(outputs["irq"][cycle]))
     for cycle, text in result.tx_errors:
         report("m_info", cycle, "a frame the specification allows", text)

@@ -557,8 +557,9 @@ module nyk_dm_tb #(
     end
   end
 
-  // From random initial values the registered outputs are known only after
-  // the first edge of reset, so that edge is not checked.
+  // The readies may show their random initial values until the first edge
+  // of reset, so that edge is not checked for them. Valids and irq must be
+  // low in every reset cycle, the first included.
   bit clocked = 1'b0;
   always @(posedge clk) clocked <= 1'b1;
 
@@ -572,7 +573,7 @@ module nyk_dm_tb #(
   else fail("a ready is high while rst is high");
 
   property p_valid_low_in_reset;
-    @(posedge clk) clocked && rst |->
+    @(posedge clk) rst |->
         !m_info_tvalid && !m_data_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq;
   endproperty
   a_valid_low_in_reset :
