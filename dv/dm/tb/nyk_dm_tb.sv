@@ -557,15 +557,9 @@ module nyk_dm_tb #(
     end
   end
 
-  // The readies may show their random initial values until the first edge
-  // of reset, so that edge is not checked for them. Valids and irq must be
-  // low in every reset cycle, the first included.
-  bit clocked = 1'b0;
-  always @(posedge clk) clocked <= 1'b1;
-
   // PROTOCOL ASSERTIONS
   property p_ready_low_in_reset;
-    @(posedge clk) clocked && rst |->
+    @(posedge clk) rst |->
         !s_data_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready;
   endproperty
   a_ready_low_in_reset :
