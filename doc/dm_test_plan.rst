@@ -70,7 +70,7 @@ and the transmit handshakes and compares:
 
 * ``m_data_tvalid``, ``tlast``, ``tuser`` and ``tdata`` in every cycle,
   which fixes every packet's content, order and flags and puts its last beat
-  at t + 448.
+  at the specification's fixed latency after the frame's last beat.
 * ``irq`` in every cycle, and every write response, read value and read
   response.
 * Every frame on ``m_info``, which must be the matcher's output for the next

@@ -117,7 +117,9 @@ def latency_and_integrity(result, outputs, meta, report, summary):
     summary["packets"] = len(frames)
     summary["packets_seen"] = len(ends)
     summary["latency"] = sorted(set(latencies))
+    summary["latency_off_spec"] = sum(1 for value in latencies if value != model.RX_LATENCY)
     summary["flagged"] = sum(1 for f in frames if f.bad)
+    summary["flagged_seen"] = sum(1 for c in ends if outputs["m_data_tuser"][c] & USER_BAD)
     summary["weight_error_blocks"] = sum(f.block_errors for f in frames)
     summary["mismatched_frames"] = mismatched
     summary["mismatched_unflagged"] = unflagged
