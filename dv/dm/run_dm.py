@@ -18,6 +18,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
 sys.path.insert(0, os.path.join(ROOT, "model"))
 sys.path.insert(0, HERE)
 
+from dm import arith  # noqa: E402
 from dm import model as dm_model  # noqa: E402
 from run_top import file_list  # noqa: E402
 from regs_header import RegisterHeader  # noqa: E402
@@ -168,6 +169,33 @@ def receive_frames(case):
     return frames
 
 
+def extreme_frame(weight, lift, rng):
+    """Client bits of one frame whose blocks take the fewest and the most doublings in turn."""
+    block = lift // 2
+    k = arith.size(block, weight)
+    fewest, most = arith.extreme_inputs(block, weight)
+    bits = []
+    for j in range(dm_model.BLOCKS):
+        x = fewest if j % 2 == 0 else most
+        bits += [(x >> (k - 1 - i)) & 1 for i in range(k)]
+    return bits + [rng.getrandbits(1) for _ in range(10 * lift)]
+
+
+def client_file(case, lift, path):
+    """Client beats for a case whose every frame at one W has corner blocks."""
+    rng = random.Random(case.get("seed", 1) * 7919 + 29)
+    weight = case["client"]["w"]
+    bits = []
+    for _ in range(case["cycles"] // 200 + 2):
+        bits += extreme_frame(weight, lift, rng)
+    with open(path, "w") as handle:
+        for start in range(0, len(bits) - 63, 64):
+            word = 0
+            for j in range(64):
+                word |= bits[start + j] << j
+            handle.write(f"{word:016x}\n")
+
+
 def frame_info_bits(item, lift, rng):
     """Information bits of one receive frame as the far end's matcher would send them."""
     block = lift // 2
@@ -182,6 +210,8 @@ def frame_info_bits(item, lift, rng):
         client = [0] * need
     elif data == "one":
         client = [1] * need
+    elif data == "extreme":
+        client = extreme_frame(weight, lift, rng)
     else:
         client = [rng.getrandbits(1) for _ in range(need)]
     bits = [int(b) for b in dm_model.transmit_frame(client, weight, lift)]
@@ -254,6 +284,10 @@ def scenario_lines(case, registers, run_dir, lift):
     lines = [f"seed {case.get('seed', 1)}", f"cycles {case['cycles']}", f"lift {lift}"]
     client = case.get("client", {})
     lines.append(f"client.data {client.get('data', 'random')}")
+    if client.get("data") == "file":
+        path = os.path.join(run_dir, "client.txt")
+        client_file(case, lift, path)
+        lines.append(f"client.file {path}")
     lines.append(f"client.gap {client.get('gap', 0.0)}")
     for start, stop in client.get("idle", []):
         lines.append(f"client.idle {start} {stop}")

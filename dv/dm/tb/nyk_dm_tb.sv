@@ -121,18 +121,34 @@ module nyk_dm_tb #(
   endfunction
 
   // CLIENT SOURCE
-  // Data is random, all zero or all one. The source holds a beat until it is
+  // Data is random, all zero, all one or read from a file, then random. The source holds a beat until it is
   // taken, and between beats it idles in the scripted windows and at random.
   string     client_data;
   real       client_gap;
   int        client_idle_start[$];
   int        client_idle_end[$];
   longint    client_beats = 0;
+  bit [63:0] client_file_words[$];
 
   function automatic bit [63:0] client_word();
     if (client_data == "zero") return '0;
     if (client_data == "one") return '1;
+    if (client_data == "file" && client_file_words.size() > 0) return client_file_words.pop_front();
     return client_rng.next();
+  endfunction
+
+  function automatic void load_client(string path);
+    int fd;
+    string line;
+    bit [63:0] word;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot read client data %s", path);
+    while (!$feof(fd)) begin
+      line = "";
+      void'($fgets(line, fd));
+      if ($sscanf(line, "%h", word) == 1) client_file_words.push_back(word);
+    end
+    $fclose(fd);
   endfunction
 
   task automatic client_step(int next);
@@ -694,6 +710,7 @@ module nyk_dm_tb #(
     idle_rng = new(longint'(seed) * 13 + 4);
     client_data = scenario.get_string("client.data", "random");
     client_gap = scenario.get_real("client.gap", 0.0);
+    if (client_data == "file") load_client(scenario.get_string("client.file", ""));
     scenario.select("client.idle", item);
     foreach (item[k]) begin
       void'($sscanf(item[k], "client.idle %d %d", start, stop));
