@@ -128,8 +128,9 @@ def latency_and_integrity(result, outputs, meta, report, summary):
 
 
 def system_check(folder, result, inputs, outputs, report, summary):
-    """Every unflagged packet holds the client bits of the frame sent in its place."""
+    """Every unflagged packet holds the client bits of a sent frame, in the order sent."""
     delivered = 0
+    skipped = 0
     flagged = 0
     unflagged = 0
     unflagged_mismatched = 0
@@ -142,28 +143,30 @@ def system_check(folder, result, inputs, outputs, report, summary):
             stream += bits_of(inputs["s_data_tdata"][cycle])
         sent = [f for f in result.tx_frames if start <= f.end < end and f.weight is not None
                 and hasattr(f, "position")]
-        packets = seen_packets(outputs, start, end)
-        if len(packets) > len(sent):
-            report("system", packets[len(sent)][0], f"at most {len(sent)} packets",
-                   f"{len(packets)}")
-        for number, (cycle, bits, user) in enumerate(packets[:len(sent)]):
-            frame = sent[number]
+        # Each unflagged packet must be the next sent frame or a later one, so
+        # a frame the codec loses is skipped, and order and content are kept.
+        index = 0
+        for cycle, bits, user in seen_packets(outputs, start, end):
             if user & USER_BAD:
                 flagged += 1
                 continue
             unflagged += 1
-            if frame.weight != received_weight.get(cycle, frame.weight):
+            found = None
+            for number in range(index, len(sent)):
+                frame = sent[number]
+                size = model.payload_size(frame.weight, result.lift)
+                if len(bits) == size and bits == stream[frame.position:frame.position + size]:
+                    found = number
+                    break
+            if found is None:
+                report("system", cycle, f"an unflagged packet equal to a sent frame from frame "
+                       f"{index} on", f"{len(bits)} bits that match none")
+                continue
+            if sent[found].weight != received_weight.get(cycle, sent[found].weight):
                 unflagged_mismatched += 1
-            size = model.payload_size(frame.weight, result.lift)
-            wanted = stream[frame.position:frame.position + size]
-            if bits != wanted:
-                differ = next((i for i in range(min(len(bits), len(wanted)))
-                               if bits[i] != wanted[i]), min(len(bits), len(wanted)))
-                report("system", cycle, f"packet {number} of {len(wanted)} client bits from "
-                       f"stream bit {frame.position}",
-                       f"{len(bits)} bits, first difference at bit {differ}")
-            else:
-                delivered += len(bits)
+            skipped += found - index
+            index = found + 1
+            delivered += len(bits)
     headers = []
     with open(os.path.join(folder, "sys_headers.trc")) as handle:
         for line in handle:
@@ -174,6 +177,7 @@ def system_check(folder, result, inputs, outputs, report, summary):
     summary["delivered_bits"] = delivered
     summary["system_flagged"] = flagged
     summary["system_unflagged"] = unflagged
+    summary["frames_skipped"] = skipped
     summary["system_unflagged_mismatched"] = unflagged_mismatched
     summary["data_headers"] = sum(1 for h in headers if not h[1])
     summary["fill_after_data"] = sum(1 for h in headers if h[1] and first_data is not None
