@@ -372,6 +372,8 @@ def main():
     parser.add_argument("case", help="case name in dv/tests/cases or a path to a case file")
     parser.add_argument("--rtl-list", default=None, help="design file list (default rtl/nyk_dm.f)")
     parser.add_argument("--build-dir", default=BUILD_ROOT)
+    parser.add_argument("--start", choices=("random", "zero"), default="random",
+                        help="initial state of the design's registers (the suite runs random)")
     parser.add_argument("--no-checkers", action="store_true",
                         help="leave the bound checkers out (netlist runs)")
     args = parser.parse_args()
@@ -405,7 +407,8 @@ def main():
         json.dump(case, handle, indent=1)
 
     command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}", f"+out={run_dir}",
-               f"+verilator+seed+{case.get('seed', 1)}", "+verilator+rand+reset+2"]
+               f"+verilator+seed+{case.get('seed', 1)}",
+               "+verilator+rand+reset+" + ("2" if args.start == "random" else "0")]
     if COVERAGE and not system:
         os.makedirs(COVERAGE, exist_ok=True)
         command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, 'dm_' + name + '.dat')}")
