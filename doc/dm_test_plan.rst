@@ -87,8 +87,9 @@ packet out of place still gives its measured latency.
 
 Through the codec, the check also requires:
 
-* Every packet without BAD holds exactly the client bits of the transmitted
-  frame in its place, in order.
+* Every packet without BAD holds exactly the client bits of a transmitted
+  frame, and these frames follow the order in which they were sent. A frame
+  that the codec does not deliver is counted as skipped.
 * With the client valid in every cycle, no fill frame on the near line after
   the first data frame, counted from the logged headers.
 
