@@ -1,4 +1,4 @@
-// Receive deframer: frames from the codec into two frame buffers, blocks to the dematcher.
+// Receive deframer that stores the codec's frames and hands their blocks to the dematcher.
 `include "nyk_defs.vh"
 
 module nyk_dm_deframe #(
@@ -150,8 +150,9 @@ module nyk_dm_deframe #(
   end
 
   // BUFFERS
-  // A buffer is held from its frame's first beat until the output frees it.
-  // Pending marks a frame that ended well and whose packet is still to leave.
+  // A buffer is held from its frame's first beat to its packet's last beat,
+  // or to the beat that ends it with a framing error. Pending marks a frame
+  // that ended well and whose packet is still to leave.
   reg  busy_reg;
   wire take_buffer = first_beat & rx_enable & buffer_open;
 
@@ -166,6 +167,7 @@ module nyk_dm_deframe #(
         pending_reg[buffer_index] <= 1'b0;
       end
       if (take_buffer) held_reg[buffer_pick] <= 1'b1;
+      if (stored_beat & (ends_early | ends_missing)) held_reg[frame_buffer_now] <= 1'b0;
       if (ends_good & frame_stored) pending_reg[frame_buffer_now] <= 1'b1;
       if (live_beat & frame_enabled) busy_reg <= ~frame_end;
     end
@@ -358,7 +360,7 @@ module nyk_dm_deframe #(
   assign frame_buffer        = frame_buffer_reg;
 
   assign rx_framing_error    = frame_enabled & frame_end & ~(ends_good & frame_stored);
-  assign rx_frame_begin      = first_beat;
+  assign rx_frame_begin      = first_beat & rx_enable;
   assign rx_begin_weight     = rx_weight;
 
 endmodule
