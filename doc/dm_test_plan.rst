@@ -190,4 +190,53 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
 Results
 -------
 
-Results are filled in below from runs of ``make test-dm``.
+The figures below come from one run of ``make test-dm`` on this branch with
+every case at its committed seed, random initial state and the bound
+checkers on. Each case's figures are in its run log and in
+``build/dm/runs/<case>/dm_summary.json``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Cases
+   * - Exactness
+     - Every block case and every system case equals the model in every
+       cycle of ``m_data`` and ``irq``, in every frame on ``m_info`` and in
+       every register access. No client bit is lost or repeated on
+       transmit, and the corner blocks of the fewest and most doublings at
+       W = 11, 37 and 64 come back exact.
+     - all ``dm_*``
+   * - Receive latency
+     - 480 cycles from the frame's last beat on ``s_info`` to the packet's
+       last beat, for every packet of every case, at LIFT 256 and 32, at
+       W = 0, 1, 3, 8, 11, 37 and 64, with frames 456 apart and with pairs
+       of frames 200 apart. This is the specification's fixed value and
+       within the limit of 512.
+     - dm_back_to_back, dm_bursts_200, dm_bursts_200_extremes,
+       dm_corner_blocks_w*, dm_z32_*
+   * - Transmit throughput
+     - With the client valid in every cycle, no fill frame after the first
+       data frame at W = 0, 1, 37 and 64 over 6/7, a step to 2/3 and back,
+       and at W = 37 over rate steps 2/3, e = 5, 6/7, 2/3, 6/7. The near
+       codec's FILL_FRAMES_SENT read at the end of each run (2 or 3) equals
+       the fill frames sent before the first data frame.
+     - dm_system_throughput_w*, dm_system_rate_steps
+   * - Integrity
+     - No packet of a frame matched at another W than the receiver's leaves
+       without BAD: 8 of 8 in dm_w_mismatch, 2 and 3 across the changes of
+       dm_w_change and dm_w_zero_change, 8 in the random cases, 10 of 10
+       through the codec in dm_system_w_mismatch. With the shaped mode
+       different at the two ends, all 10 packets leave flagged.
+     - dm_w_*, dm_guard, dm_random_*, dm_system_*_mismatch
+   * - Shaped line order through the codec
+     - A step from 2/3 to 6/7 with all four announcements corrupted, and
+       extension counts 3, 4, 7 and 8, deliver every packet unflagged and
+       exact (16 and 17 packets).
+     - dm_system_lost_announcements, dm_system_odd_even
+
+Counter saturation is left to the proofs, since no simulated run reaches
+2^32 increments. Line and branch coverage of the block comes from the CI run
+with coverage builds, which ``dv/dm/run_dm.py`` supports for the block bench
+(the system bench keeps its normal build).

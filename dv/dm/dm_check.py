@@ -182,6 +182,8 @@ def system_check(folder, result, inputs, outputs, report, summary):
     summary["data_headers"] = sum(1 for h in headers if not h[1])
     summary["fill_after_data"] = sum(1 for h in headers if h[1] and first_data is not None
                                      and h[0] > first_data)
+    summary["fill_before_data"] = sum(1 for h in headers if h[1] and (first_data is None
+                                                                      or h[0] < first_data))
     summary["announcements_lost"] = sum(1 for h in headers if h[5])
     summary["rates_sent"] = sorted(set(h[2] for h in headers if not h[1]))
     codec_reads = {}
