@@ -183,6 +183,10 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
    * - dm_system_w_mismatch
      - W = 37 sent and W = 40 received through the codec
      - Integrity
+   * - dm_system_w_change, dm_system_w_zero_change
+     - W changed in traffic at both ends through the codec, 37 to 40, and
+       0 to 37 and back in the order the specification gives, GUARD 8
+     - Integrity
    * - dm_system_throughput_w0, _w1, _w37, _w64
      - Client always valid at four W, at 6/7, a step to 2/3 and back
      - Transmit throughput
@@ -227,9 +231,13 @@ checkers on. Each case's figures are in its run log and in
      - No packet of a frame matched at another W than the receiver's leaves
        without BAD: 8 of 8 in dm_w_mismatch, 2 and 3 across the changes of
        dm_w_change and dm_w_zero_change, 8 in the random cases, 10 of 10
-       through the codec in dm_system_w_mismatch. With the shaped mode
-       different at the two ends, all 10 packets leave flagged.
-     - dm_w_*, dm_guard, dm_random_*, dm_system_*_mismatch
+       through the codec in dm_system_w_mismatch. Across changes of W in
+       traffic through the codec, every unflagged packet is a sent frame
+       received at its own W (8 of 22 and 16 of 28 packets flagged). With
+       the shaped mode different at the two ends, all 10 packets leave
+       flagged.
+     - dm_w_*, dm_guard, dm_random_*, dm_system_*_mismatch,
+       dm_system_w_*change
    * - Shaped line order through the codec
      - A step from 2/3 to 6/7 with all four announcements corrupted, and
        extension counts 3, 4, 7 and 8, deliver every packet unflagged and
