@@ -244,6 +244,14 @@ checkers on. Each case's figures are in its run log and in
        exact (16 and 17 packets).
      - dm_system_lost_announcements, dm_system_odd_even
 
+Through the codec at 6/7, five frames are in flight when the receiver
+follows the transmitter 400 cycles later (two held in the block, three in
+the codec). A run of dm_system_w_zero_change with GUARD 4 left the fifth
+frame matched at W = 37 unflagged at W = 0, with wrong client bits. The
+committed case uses GUARD 8, the reset value, which flags all five. The
+specification does not yet give the smallest GUARD that the change
+procedure needs.
+
 Counter saturation is left to the proofs, since no simulated run reaches
 2^32 increments. Line and branch coverage of the block comes from the CI run
 with coverage builds, which ``dv/dm/run_dm.py`` supports for the block bench
