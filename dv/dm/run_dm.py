@@ -62,7 +62,9 @@ def build(system, lift, rtl_list, build_root, log, checkers=True):
     lists = source_lists(system, rtl_list, log, checkers)
     if lists is None:
         return None
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
+    # The system build holds two codecs and is the suite's longest step, so it
+    # takes every core while the block cases run.
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "8" if system else "2",
                "--timescale", "1ns/1ps",
                "--x-assign", "unique", "--x-initial", "unique",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
