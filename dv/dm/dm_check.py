@@ -195,12 +195,45 @@ def system_check(folder, result, inputs, outputs, report, summary):
     summary["codec_reads"] = codec_reads
 
 
+def known_traces(folder, report):
+    """Copies of the traces with the unknown bits that the specification allows read as 0.
+
+    A four-state run leaves m_info's data and tlast unknown while m_info_tvalid
+    is low. Any other unknown value is reported.
+    """
+    names = {}
+    for trace, free in (("dm_in.trc", {}), ("dm_out.trc", {4: 2, 3: 2})):
+        source = os.path.join(folder, trace)
+        with open(source) as handle:
+            text = handle.read()
+        if "x" not in text and "z" not in text:
+            names[trace] = source
+            continue
+        lines = []
+        for line in text.splitlines():
+            parts = line.split()
+            for index, field in enumerate(parts):
+                if "x" in field or "z" in field:
+                    valid = free.get(index)
+                    if valid is None or parts[valid] != "0":
+                        report("unknown", int(parts[0]), f"a known value in {trace} field {index}",
+                               field)
+                    parts[index] = field.replace("x", "0").replace("z", "0")
+            lines.append(" ".join(parts))
+        names[trace] = os.path.join(folder, "known_" + trace)
+        with open(names[trace], "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+    return names["dm_in.trc"], names["dm_out.trc"]
+
+
 def compare(folder, shown):
     with open(os.path.join(folder, "dm_case.json")) as handle:
         case = json.load(handle)
     lift = case.get("lift", 256)
-    inputs = traces.read_inputs(os.path.join(folder, "dm_in.trc"))
-    outputs = traces.read_outputs(os.path.join(folder, "dm_out.trc"))
+    report = Report(shown)
+    input_path, output_path = known_traces(folder, report)
+    inputs = traces.read_inputs(input_path)
+    outputs = traces.read_outputs(output_path)
     transfers = read_transfers(os.path.join(folder, "dm_axi.trc"))
     length = min(len(inputs["rst"]), len(outputs["irq"]))
     if length < 2:
@@ -213,7 +246,6 @@ def compare(folder, shown):
         with open(meta_path) as handle:
             meta = {int(k): v for k, v in json.load(handle).items()}
 
-    report = Report(shown)
     result = model.run(inputs, outputs, transfers, lift)
     result.lift = lift
     summary = {"cycles": length}

@@ -20,7 +20,7 @@ sys.path.insert(0, HERE)
 
 from dm import arith  # noqa: E402
 from dm import model as dm_model  # noqa: E402
-from run_top import file_list  # noqa: E402
+from run_top import SECOND_SIM, file_list  # noqa: E402
 from regs_header import RegisterHeader  # noqa: E402
 
 BUILD_ROOT = os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build"))
@@ -116,6 +116,24 @@ def build(system, lift, rtl_list, build_root, log, checkers=True):
             handle.write(digest + "\n")
         log(f"built in {time.time() - start:.0f} s")
     return binary
+
+
+def second_command(system, lift, rtl_list, seed, start, run_dir, log, checkers=True):
+    """Command line of the second simulator, which compiles and runs in one step.
+
+    The design starts from unknown values, or from values drawn by its own seed.
+    """
+    lists = source_lists(system, rtl_list, log, checkers)
+    if lists is None:
+        return None
+    command = ["bash", SECOND_SIM, "--top", "nyk_dm_tb", "--design", "nyk_dm",
+               "--lift", str(lift), "--seed", str(seed), "--start", start]
+    if system:
+        command += ["--define", "NYK_DM_SYSTEM"]
+    for item in lists:
+        command += ["--list", os.path.relpath(item, ROOT)]
+    return command + ["--", f"+scenario={os.path.join(run_dir, 'scenario.txt')}",
+                      f"+out={run_dir}"]
 
 
 # REGISTERS
@@ -374,8 +392,11 @@ def main():
     parser.add_argument("case", help="case name in dv/tests/cases or a path to a case file")
     parser.add_argument("--rtl-list", default=None, help="design file list (default rtl/nyk_dm.f)")
     parser.add_argument("--build-dir", default=BUILD_ROOT)
-    parser.add_argument("--start", choices=("random", "zero"), default="random",
-                        help="initial state of the design's registers (the suite runs random)")
+    parser.add_argument("--simulator", choices=("verilator", "second"), default="verilator",
+                        help="second: the four-state simulator, through tools/")
+    parser.add_argument("--start", default="random",
+                        help="initial state of the design: random or zero in Verilator (the "
+                             "suite runs random), x, random or random:SEED in the second simulator")
     parser.add_argument("--no-checkers", action="store_true",
                         help="leave the bound checkers out (netlist runs)")
     args = parser.parse_args()
@@ -388,7 +409,8 @@ def main():
     lift = case.get("lift", 256)
     rtl_list = os.path.abspath(args.rtl_list or os.path.join(ROOT, "rtl", "nyk_dm.f"))
     build_root = os.path.abspath(args.build_dir)
-    run_dir = os.path.join(build_root, "dm", "runs", name)
+    second = args.simulator == "second"
+    run_dir = os.path.join(build_root, "dm", "runs_second" if second else "runs", name)
     if os.path.isdir(run_dir):
         shutil.rmtree(run_dir)
     os.makedirs(run_dir)
@@ -396,10 +418,11 @@ def main():
     def log(message):
         print(f"[{name}] {message}", flush=True)
 
-    binary = build(system, lift, rtl_list, build_root, log, not args.no_checkers)
-    if binary is None:
-        log("FAIL: no simulator binary")
-        return 1
+    if not second:
+        binary = build(system, lift, rtl_list, build_root, log, not args.no_checkers)
+        if binary is None:
+            log("FAIL: no simulator binary")
+            return 1
 
     registers = Registers()
     lines = scenario_lines(case, registers, run_dir, lift)
@@ -408,16 +431,25 @@ def main():
     with open(os.path.join(run_dir, "dm_case.json"), "w") as handle:
         json.dump(case, handle, indent=1)
 
-    command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}", f"+out={run_dir}",
-               f"+verilator+seed+{case.get('seed', 1)}",
-               "+verilator+rand+reset+" + ("2" if args.start == "random" else "0")]
-    if COVERAGE and not system:
+    if second:
+        command = second_command(system, lift, rtl_list, case.get("seed", 1), args.start, run_dir,
+                                 log, not args.no_checkers)
+        if command is None:
+            log("FAIL: no file list")
+            return 1
+        log(f"second simulator, start state {args.start}")
+    else:
+        command = [binary, f"+scenario={os.path.join(run_dir, 'scenario.txt')}",
+                   f"+out={run_dir}", f"+verilator+seed+{case.get('seed', 1)}",
+                   "+verilator+rand+reset+" + ("0" if args.start == "zero" else "2")]
+    if COVERAGE and not system and not second:
         os.makedirs(COVERAGE, exist_ok=True)
         command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, 'dm_' + name + '.dat')}")
     start = time.time()
     with open(os.path.join(run_dir, "sim.log"), "w") as sim_log:
         try:
-            sim = subprocess.run(command, cwd=run_dir, stdout=sim_log, stderr=subprocess.STDOUT,
+            sim = subprocess.run(command, cwd=ROOT if second else run_dir, stdout=sim_log,
+                                 stderr=subprocess.STDOUT,
                                  timeout=case.get("timeout", 300))
             sim_code = sim.returncode
         except subprocess.TimeoutExpired:
