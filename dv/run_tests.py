@@ -11,7 +11,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_BENCHES = ("dv/scripts/run_top.py", "dv/unit/run_unit.py", "dv/unit/enc/run.py",
                      "dv/cpr/run_cpr.py", "dv/dm/unit/run.py", "dv/dm/unit/run_rx.py",
-                     "dv/dm/loop/run.py")
+                     "dv/dm/loop/run.py", "dv/dm/run_dm.py")
 
 
 def load_suite(known_failures):
