@@ -36,6 +36,10 @@ The block bench models what sits around the block:
 
 Every run writes ``dm_in.trc`` (every input), ``dm_out.trc`` (every output)
 and ``dm_axi.trc`` (every AXI4-Lite transfer) to ``build/dm/runs/<case>``.
+With ``--simulator second`` the same bench runs in the four-state simulator
+from an unknown start (``build/dm/runs_second/<case>``). There the check reads
+the unknown data and ``tlast`` of ``m_info`` while its valid is low as zero,
+and fails on any other unknown value in the traces.
 
 The system bench replaces the stand-in with a near codec that encodes the
 block's frames and a far codec that decodes them and returns them on
@@ -168,6 +172,13 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
    * - dm_random_301..303
      - Random cases on fixed seeds from ``dv/dm/random_cases.py``
      - Exactness, integrity
+   * - dm_corner_blocks_w11, _w37, _w64
+     - Every block of every frame in both directions takes the input of
+       the fewest or of the most doublings, from the model's search
+     - Exactness
+   * - dm_second_registers, dm_second_reset_traffic, dm_second_z32_w3
+     - Three block cases in the four-state simulator from an unknown start
+     - Exactness
    * - dm_system_rate_steps
      - Shaped mode at W = 37, rates 2/3 to 6/7 and back in steps
      - Transmit throughput, exactness
@@ -251,6 +262,13 @@ frame matched at W = 37 unflagged at W = 0, with wrong client bits. The
 committed case uses GUARD 8, the reset value, which flags all five. The
 specification does not yet give the smallest GUARD that the change
 procedure needs.
+
+The run of ``make test-dm`` (all 93 tests whose name holds ``dm_``,
+including the unit benches and model tests of the block, before the second
+simulator's cases were added) took 20.6 minutes and 28.4 minutes of CPU with
+8 jobs on a shared machine. The system bench's build, two codecs at
+LIFT = 256, is its longest step, about 9 to 13 minutes there, so the suite is
+not within ten minutes of CPU.
 
 Counter saturation is left to the proofs, since no simulated run reaches
 2^32 increments. Line and branch coverage of the block comes from the CI run
