@@ -207,7 +207,8 @@ Results
 
 The figures below come from one run of ``make test-dm`` on this branch with
 every case at its committed seed, random initial state and the bound
-checkers on. Each case's figures are in its run log and in
+checkers on. dm_system_w_change and dm_system_w_zero_change were run alone
+afterwards with the same runner. Each case's figures are in its run log and in
 ``build/dm/runs/<case>/dm_summary.json``.
 
 .. list-table::
@@ -264,9 +265,9 @@ specification does not yet give the smallest GUARD that the change
 procedure needs.
 
 The run of ``make test-dm`` (all 93 tests whose name holds ``dm_``,
-including the unit benches and model tests of the block, before the second
-simulator's cases were added) took 20.6 minutes and 28.4 minutes of CPU with
-8 jobs on a shared machine. The system bench's build, two codecs at
+including the unit benches and model tests of the block, before the two
+changes of W through the codec and the second simulator's cases were added)
+took 20.6 minutes and 28.4 minutes of CPU with 8 jobs on a shared machine. The system bench's build, two codecs at
 LIFT = 256, is its longest step, about 9 to 13 minutes there, so the suite is
 not within ten minutes of CPU.
 
