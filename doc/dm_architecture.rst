@@ -21,7 +21,8 @@ Transmit
 
 ``nyk_dm_in`` owns the client stream. It takes 64-bit beats into a gearbox
 and begins a frame only when ``nyk_dm_frame`` grants a free frame buffer
-(``frame_grant``), so nothing after the input ever stalls. At a frame's
+(``frame_grant``) and it holds the frame's first client bit, so nothing after
+the input ever stalls and W is never sampled before the beat of that bit. At a frame's
 beginning it samples TX_ENABLE and W, tells the frame unit (``begin_valid``,
 ``begin_weight``) and then hands out the frame's 28 blocks to the matcher and
 its raw bits to the frame unit as 64-bit beats, in stream order. At W = 0 it
@@ -345,6 +346,13 @@ the order of both, the fixed latencies of the table above, and, where a case
 says so, that every lane took a block. In the loop cases the dematcher takes
 the matcher's blocks as they leave and must return the matcher's input. The
 cases are registered in ``dv/tests/suite.d/dm_unit.txt`` at LIFT 32 and 256.
+
+The testbench builds in the checkers bound to the lanes
+(``dv/checkers/nyk_dm_lanes_checkers.f``). They assert that the dematcher's
+queue takes every block and no block waits more than 3 cycles for a slot,
+that each unit starts at most one block a cycle and only in a free slot, that
+a carry out of a lane's bottom register never meets a set carry bit, and both
+fixed latencies.
 
 .. list-table::
    :header-rows: 1
