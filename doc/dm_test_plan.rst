@@ -207,8 +207,8 @@ Results
 
 The figures below come from one run of ``make test-dm`` on this branch with
 every case at its committed seed, random initial state and the bound
-checkers on. dm_system_w_change and dm_system_w_zero_change were run alone
-afterwards with the same runner. Each case's figures are in its run log and in
+checkers on, after the units of the transmit, lane and receive designs and
+the model had been merged. Each case's figures are in its run log and in
 ``build/dm/runs/<case>/dm_summary.json``.
 
 .. list-table::
