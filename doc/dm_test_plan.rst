@@ -264,12 +264,12 @@ committed case uses GUARD 8, the reset value, which flags all five. The
 specification does not yet give the smallest GUARD that the change
 procedure needs.
 
-The run of ``make test-dm`` (all 93 tests whose name holds ``dm_``,
-including the unit benches and model tests of the block, before the two
-changes of W through the codec and the second simulator's cases were added)
-took 20.6 minutes and 28.4 minutes of CPU with 8 jobs on a shared machine. The system bench's build, two codecs at
-LIFT = 256, is its longest step, about 9 to 13 minutes there, so the suite is
-not within ten minutes of CPU.
+The run of ``make test-dm`` (all 101 tests whose name holds ``dm_``,
+including the unit benches and model tests of the block) passed in 14.6
+minutes and 32.5 minutes of CPU with 8 jobs on a shared machine. The system
+bench's build, two codecs at LIFT = 256, is its longest step, about 7 to 9
+minutes there, so the suite is not within ten minutes of CPU. The suite now
+starts that build first, so that the block cases run beside it.
 
 Counter saturation is left to the proofs, since no simulated run reaches
 2^32 increments. Line and branch coverage of the block comes from the CI run
