@@ -328,7 +328,10 @@ Composition changes
 
 A frame whose W differs from the W of the frame received before it starts a
 guard. That frame and the next GUARD - 1 frames received are flagged CHANGE
-(none when GUARD is 0). The first frame after reset starts no guard.
+(none when GUARD is 0). The first frame after reset starts no guard. GUARD must cover
+the frames in flight from end to end. Through the codec at 6/7 up to five
+frames are in flight when the receiver is set 400 cycles after the
+transmitter, which the reset value of 8 covers and a GUARD of 4 does not.
 
 Both ends must be set alike, and the header has no field that announces the
 composition. A frame matched at one W and dematched at another W >= 1 always
