@@ -20,20 +20,21 @@ the LLRs and asks the far end for a rate through our own frame headers.
  s_axil (AXI4-Lite) --> nyk_csr  (policy, thresholds, counters, irq)
 ```
 
-## Release 1.1
+## Release 1.1 and work since
 
-This is release 1.1. It adds the carrier-phase recovery (`nyk_cpr`, below)
-to the codec of release 1.0, whose RTL is unchanged. Both blocks have every
-feature of their specifications (`doc/interface.rst` and
-`doc/cpr_interface.rst`), and no data corruption or hang is known. The codec
-now states two timings it left open before (the delay from a lock decision
-to LOCKED, and the cycle a register read shows), and its checks use them
-exactly. Every target of both specifications stands in the results tables
-below with the figure measured on the RTL of this release and the make target
-that measured it. Two targets of the carrier-phase recovery are missed: its
-phase-noise penalty (1.03 dB against 1.0 dB) and, by 2 ps, the synthesis
-estimate at 600 MHz, which its layout meets. They and everything else still
-open are in the known-issues list at the end, each with its reason.
+Release 1.1 holds the codec and the carrier-phase recovery (`nyk_cpr`,
+below). Since then the repository has gained the distribution matcher and
+dematcher (`nyk_dm`, below), the codec's shaped line order for it, and in the
+carrier-phase recovery rings for the rotator's delay lines, split table
+products and a floating-point comparison of a joint-polarization phase
+search. The distribution matcher has every feature of its specification
+(`doc/dm_interface.rst`) at its top and passes its tests against its model,
+but its closure (coverage target, proofs, layout, equivalence and a netlist
+run) has not been done, so no new release is stated. The codec and the
+carrier-phase recovery keep every test of release 1.1. Every figure below
+names the make target that measured it. The targets missed and everything
+else still open are in the known-issues list at the end, each with its
+reason.
 
 ## Features
 
@@ -63,6 +64,11 @@ open are in the known-issues list at the end, each with its reason.
   two-input correction table, computed by a sequenced datapath with one
   narrow multiplier, and a recommender with programmable thresholds and
   hysteresis that drives our request.
+- A shaped line order of data frames for probabilistic amplitude shaping
+  (SHAPE register): information columns 0..13 on the amplitude lanes and
+  columns 14..27 on the sign lanes for the first 28Z/16 beats, the same at
+  every rate, no scrambling of the shaped bits, a programmable prior on
+  them at the receiver, and an offset for the estimator.
 - AXI4-Lite registers, counters with snapshot, sticky events and an
   interrupt. The software header is `sw/nyk_fec_regs.h`.
 
@@ -152,25 +158,92 @@ named:
 | Proofs | the fixed latency, the correction boundary, corrections only at expected or confirmed header positions, the window sum, counters and reset rules | 6 proofs, all unbounded (PDR or k-induction at depth 3 or 4) at small sizes, each property also an assertion in the bound checkers | `make formal` (`cpr_*`) |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 19 killed, 7 proved equivalent, 1 waived (M49), 3 removed because synthesis cannot elaborate them; of the four rows in the changed files, M31, M54, M59 and M60, all killed again on the present RTL | `make mutants` (`--only` for the four) |
 
+## Distribution matcher
+
+`nyk_dm` adds probabilistic amplitude shaping to a subcarrier. On transmit it
+turns the client's continuous bit stream into the codec's information frames,
+with 28 blocks of N = Z/2 bits that each hold exactly W ones, made by a
+binary constant-composition arithmetic coder, and 10Z raw client bits. The
+codec's shaped line order puts the blocks on the amplitude lanes. On receive
+it dematches the decoded frames back into one client packet per frame, a
+fixed time after the codec's last beat, with a sideband that flags
+uncorrectable frames, weight errors and frames across a composition change.
+It has its own top, file list (`rtl/nyk_dm.f`), specification
+(`doc/dm_interface.rst`), register header (`sw/nyk_dm_regs.h`) and tests.
+
+```
+ s_data (AXI4-S 64b) --> nyk_dm_in --> nyk_dm_match (12 x 4) --> nyk_dm_frame --> m_info --> codec s_info
+ m_data (AXI4-S 64b) <-- nyk_dm_out <-- nyk_dm_dematch (20 x 3) <-- nyk_dm_deframe <-- s_info <-- codec m_info
+ s_axil (AXI4-Lite) --> nyk_dm_csr  (enables, compositions, guard, counters, irq)
+```
+
+Features:
+
+- Exact integer matcher with a 12-bit range and split ratios of 14 fraction
+  bits from a reciprocal table. The input size k(W) of each composition is
+  the largest for which the map is injective, from a dynamic program over
+  every reachable state (`model/gen_dm_tables.py`); it is at least
+  floor(log2 C(N, W)) - 2 for every W.
+- Matcher lanes (12 lanes of 4 interleaved blocks) and dematcher lanes (20
+  of 3) that take one step a cycle each, with the ratios of both next states
+  formed a step ahead and blocks leaving in the order they started. The
+  dematcher keeps its index in carry-save form and rounds it up over several
+  cycles after the last step, so no wide add sits in one cycle.
+- A transmit gearbox and double frame buffer under the codec's backpressure,
+  with no bit lost or repeated across frames, composition changes and idle
+  periods, and no frame offered while the client is dry.
+- A receive path that keeps up with back-to-back frames at 6/7 and with
+  bursts 200 cycles apart, and delivers every packet's last beat exactly 480
+  cycles after the codec's last beat of the frame, at every composition.
+- Forced bits and a weight-error flag for a received block of the wrong
+  weight, a guard that flags the frames after a receive composition change,
+  and a combined bad flag, so that no frame matched at another composition
+  is delivered as good.
+- AXI4-Lite registers with the codec's conventions, counters with snapshot,
+  sticky events and an interrupt.
+
+The unit split, lane sizing and unit interfaces are in
+`doc/dm_architecture.rst`, the models in `doc/dm_models.rst`, the shaping
+gain in `doc/dm_accuracy.rst` and the tests in `doc/dm_test_plan.rst`. The
+review cases are DM-01 to DM-05 in `doc/design_review.rst`.
+
+Measured results of the distribution matcher, each from the make target
+named:
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Exactness | dematch(match(x)) = x for every input and W, exactly W ones in every block | every input of every W at N = 16 and random and corner inputs (fewest and most doublings) of every W at N = 128 in the model; the same through the lanes' RTL at LIFT 32 and 256; every top-level case bit-exact with the model in every cycle | `make test` (`dm_model_*`, `dm_unit_*`, `dm_*`) |
+| Matcher rate | k(W) >= floor(log2 C(N, W)) - 2 for every W | met with at least 1 bit to spare at N = 16, 32, 64 and 128 (k(37) = 106 at N = 128) | `make test` (`dm_model_size_entropy`), `model/gen_dm_tables.py --check` |
+| Transmit throughput | no fill frame with the client always valid, any rate mix and step, every W | no fill frame after the first data frame at W = 0, 1, 37 and 64 and across rate steps, through the codec | `make test` (`dm_system_throughput_*`, `dm_system_rate_steps`) |
+| Receive latency | fixed per composition, at most 512 cycles, back to back at 6/7 and bursts 200 cycles apart | exactly 480 cycles for every packet at W = 0 to 64, at LIFT 256 and 32; at least 35 cycles of margin inside the block at LIFT 256 | `make test` (`dm_back_to_back`, `dm_bursts_200*`) |
+| Integrity | no packet of a frame matched at another W, or with a block of the wrong weight, delivered unflagged | every such packet flagged, in the block cases and through the codec, shaped mode mismatched included | `make test` (`dm_w_*`, `dm_guard`, `dm_weight_errors*`, `dm_system_*_mismatch`) |
+| Shaping gain | at least 0.2 dB less Es/N0 for FER 1e-2 than uniform 16QAM at a net rate within 3%, near 12 client bits a cycle | 0.66 dB: 11.15 dB at W = 37 and rate 6/7 (12.12 bits a cycle) against 11.81 dB uniform at rate index 3 (12.19 bits a cycle), 0.67 dB with a second seed | `make accuracy-dm` |
+| Codec in shaped mode | every invariant, the latency, the throughput and the tests as in the standard order, four lost announcements included | H.c = 0 at every rate after the shaped order is undone; every rate, rate steps with three frames in decode, odd and even extension counts, four lost announcements and fill frames pass bit-exact with the model | `make test` (`model_shape`, `shaped_*`, `shape_loop_*`) |
+| Estimator in shaped mode | within 0.3 dB over 6 to 16 dB, scale 0.7 to 1.4, every tested W | missed: worst single frame 0.60 to 2.26 dB at W = 28, 37 and 46 (known issues) | `make accuracy` |
+| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | missed by 73 ps (best seen 67 ps), on the matcher lane's loop; 180,877 cells, 59,513 registers, 31,566 um2 | `make synth-dm` |
+| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 23 killed, 2 removed because they do not build, 5 surviving and listed | `make mutants` |
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, shared include `nyk_defs.vh`, file lists `nyk_fec_z256.f` and `nyk_fec_z32.f` (one per shipped build of the codec) and `nyk_cpr.f` (the carrier-phase recovery) |
-| `dv/` | top-level testbench (`tb/`), the carrier-phase recovery's testbench, runner and unit benches (`cpr/`), unit benches (`unit/`), bound checkers (`checkers/`), trace checks (`scripts/`), test inputs (`tests/cases/`), mutants (`mutants/`), coverage lists (`coverage/`) |
+| `rtl/` | RTL, shared include `nyk_defs.vh`, file lists `nyk_fec_z256.f` and `nyk_fec_z32.f` (one per shipped build of the codec), `nyk_cpr.f` (the carrier-phase recovery) and `nyk_dm.f` and `nyk_dm_z32.f` (the distribution matcher) |
+| `dv/` | top-level testbench (`tb/`), the carrier-phase recovery's testbench, runner and unit benches (`cpr/`), the distribution matcher's testbench, runner, loopback and unit benches (`dm/`), unit benches (`unit/`), bound checkers (`checkers/`), trace checks (`scripts/`), test inputs (`tests/cases/`), mutants (`mutants/`), coverage lists (`coverage/`) |
 | `formal/` | proofs of ownership, order, release time, scoreboard, write lanes, check flag, register and output properties |
-| `model/` | NumPy reference model (`nyk/`), the carrier-phase recovery's models (`cpr/`), code table and its checks, schedule model, protocol models (`murphi/`) |
+| `model/` | NumPy reference model (`nyk/`), the carrier-phase recovery's models (`cpr/`), the distribution matcher's model (`dm/`), code table and its checks, schedule model, protocol models (`murphi/`) |
 | `doc/` | specification, design note, code, estimator, design review, test plan, models, accuracy, timing, layout, proofs |
 | `syn/` | timing constraints, layout settings and report checks, the check of the paths between units, the ASAP7 view of the RAM wrapper and its macro map (`syn/macros.rst`) |
 | `sw/` | register header |
 | `tools/` | commands of the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
 
-Three generated constant tables are committed with their generators:
+Generated constant tables are committed with their generators:
 `rtl/nyk_code_table.v` from `model/code_table.txt` by
 `model/gen_code_table.py`, `rtl/nyk_est_table.v` by `model/gen_est_table.py`
 and `rtl/nyk_enc_fill_table.v` by `model/gen_fill_table.py`. The
 carrier-phase recovery's sine table `rtl/nyk_cpr_sine_table.v` is written by
-`model/gen_cpr_sine_table.py`.
+`model/gen_cpr_sine_table.py`. The distribution matcher's reciprocal and input-size tables,
+`rtl/nyk_dm_inverse_table.v` and `rtl/nyk_dm_size_table.v`, are written by
+`model/gen_dm_tables.py`.
 
 ## Running
 
@@ -182,22 +255,28 @@ make test
 
 which runs every registered test (`dv/tests/suite.d/*.txt`) and ends with a
 `N passed, N failed` line. CI (`.ci/run`) runs `make lint`, `make elab`,
-`make test`, `make coverage`, `make formal` and `make mutants`. Other
-targets:
+then `make test COVERAGE_DATA=build/coverage/data`, the same suite with the
+Verilator benches built with line and branch coverage so that one run serves
+both, then `make coverage-report` and `make mutants`, with `make formal`
+alongside (several proofs at a time). Other targets:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both shipped builds of the codec and on the carrier-phase recovery |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds of the codec, on the carrier-phase recovery and on both builds of the distribution matcher |
 | `make elab` | the synthesis tool's lint: no latch, loop, undriven or multiply driven net, and no warning outside its waiver list |
 | `make test` | unit, model and top-level tests on fixed seeds |
-| `make coverage` | the suite again with Verilator line and branch coverage, merged over both sizes, reported for the codec and the carrier-phase recovery apart, and the test plans' cover points |
+| `make coverage` | the Verilator tests alone with line and branch coverage, merged over both sizes, reported for each block apart, and the test plans' cover points; the distribution matcher's figure is reported without a target until its closure |
+| `make coverage-report` | the same report from the data of `make test COVERAGE_DATA=...` |
+| `make test-dm` | the distribution matcher's tests alone |
 | `make formal` | the SymbiYosys proofs (`doc/formal.rst`) |
 | `make mutants` | the mutants of the units whose own tests pass |
 | `make model` | the Murphi protocol models (outside CI, needs the Debian package rumur) |
-| `make accuracy` | decoder, estimator and carrier-phase recovery accuracy runs of the models (outside CI, about 50 minutes) |
+| `make accuracy` | decoder, estimator (standard and shaped), carrier-phase recovery and shaping-gain runs of the models (outside CI, about an hour) |
+| `make accuracy-dm` | the shaping gain of the distribution matcher alone (outside CI, about 4 to 9 minutes) |
 | `make accuracy-cpr-search` | the carrier-phase recovery's per-polarization and joint phase searches compared in the floating-point model (outside CI, about 10 minutes) |
 | `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
 | `make synth-cpr` | synthesis of the carrier-phase recovery at 600 MHz on ASAP7 (outside CI, about 3 minutes) |
+| `make synth-dm` | synthesis of the distribution matcher at 600 MHz on ASAP7 (outside CI) |
 | `make pnr` | synthesis and layout of each unit at LIFT = 32 on ASAP7 at the slow and fast corners, with a check of the reports (outside CI, about 10 minutes) |
 | `make unit-paths` | the paths between units from the unit layouts in `build/pnr`, both corners (outside CI, about 3 minutes) |
 | `make top-paths` | the same check on a layout of the whole top (`make pnr PNR_UNITS=nyk_fec`, outside CI, about 5 minutes) |
@@ -296,7 +375,16 @@ whole once, which also times the paths between its units.
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
 | Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
-| Carrier-phase recovery: phase-noise penalty | At 200 kHz the floating-point algorithm needs 1.03 dB over known-phase detection at +5 MHz (0.94 dB at 0 MHz), against at most 1.0 dB (`make accuracy`). About 0.7 dB of it comes from the block's own cycle slips with the window of 17 cycles per polarization, each of which leaves wrong quadrants until the next header. The algorithm is the specification's and was measured once, not tuned. |
+| Codec: synthesis margin after the shaped line order | `make synth` now misses 600 MHz by 7 ps in the layout estimate (release 1.1: +2 ps), on the `nyk_sync` tracker, whose logic did not change; a higher-effort run missed by 38 ps on a `nyk_csr` counter path. The layouts at LIFT = 32 and the equivalence runs of the changed units (`nyk_enc`, `nyk_sync`, `nyk_buf`, `nyk_est`, `nyk_csr`) have not been run again since the change (`doc/timing.rst`). |
+| Codec: unit benches in shaped mode | The encoder's and the estimator's unit benches tie the shaping inputs to 0. Shaped mode is checked by the loop bench (`shape_loop_*`) and the top-level cases (`shaped_*`). |
+| Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
+| Distribution matcher: synthesis at 600 MHz | `make synth-dm` misses by 73 ps in the layout estimate (67 ps at best over the attempts), on the matcher lane's loop (`d_ratio_reg` to `a_low_reg`), although each lane unit synthesized alone meets (matcher +20 ps, dematcher +6 ps). Two attempts were made in the lanes (the range multiply split over two stages and a carry-select index add) besides higher-effort runs. The input unit's `begin_weight` misses its output budget by 0.26 ps. |
+| Distribution matcher: surviving mutants | M64, M65, M77, M80 and M84 survive the block's tests and are listed in `dv/mutants/known_survivors.txt`, each with what was tried. None is proved equivalent yet, so the block has five survivors against at most two waived. |
+| Distribution matcher: frames closer than the codec's spacing | The receive side relies on the codec's rule that frames end at least 200 cycles apart. Closer frames can overflow the deframer's block queue at LIFT 64 and below, or exceed the four result groups that the output unit tracks, and then results are given to the wrong frames until reset. |
+| Distribution matcher: guard length | GUARD must cover every frame in flight from end to end. Through the codec at 6/7, with the receiver set 400 cycles after the transmitter, five frames are in flight, which the reset value of 8 covers and 4 does not (`doc/dm_test_plan.rst`). |
+| Distribution matcher: transmit lanes | The matcher has 12 lanes instead of the 10 that the average rate needs, because with 10 the second frame after an idle matcher came too late at 6/7 and the codec sent one fill frame. The handover from `nyk_dm_in` to the matcher is combinational. |
+| Distribution matcher: suite run time | The block's tests take about 15 minutes on 8 cores alone (about 33 CPU minutes), over the ten minutes aimed at, mostly the system bench, which builds two full-size codecs. |
+| Carrier-phase recovery: phase-noise penalty | At 200 kHz the floating-point algorithm needs 1.03 dB over known-phase detection at +5 MHz (0.94 dB at 0 MHz), against at most 1.0 dB (`make accuracy`). About 0.7 dB of it comes from the block's own cycle slips with the window of 17 cycles per polarization, each of which leaves wrong quadrants until the next header. The algorithm is the specification's and was measured once, not tuned. A joint-polarization search in the floating-point model needs 0.45 to 0.49 dB at the same points and slips about fifty times less often (`make accuracy-cpr-search`, `doc/cpr_accuracy.rst`, review cases CPR-06 to CPR-08), but the specification, the bit-exact model and the RTL still carry the per-polarization search. |
 | Carrier-phase recovery: spontaneous slips | At Es/N0 = 12.7 dB (BER 2e-2) the top-level cases see a slip in roughly one frame in three to ten, and at 10 dB in about half the frames. Each is corrected at the next header and costs that one frame through the codec (`cpr_cr01_slip_ber`, `cpr_slip_ber`). |
 | Carrier-phase recovery: level headroom | At the reset LEVEL of 32 the constellation's corners turned by up to 45 degrees reach 136 and clip in the 8-bit input, which costs 0.19 to 0.35 dB against floating point, so the fixed-point figure is taken at A = 24. The equalizer's gain control should hold A near 24. |
 | Carrier-phase recovery: accuracy coverage | The false-correction run covers 10^5 frames with the floating-point model and 2,000 with the bit-exact one, which is too slow for more. The penalty runs cover offsets of 0 and +-5 MHz at rate 8, without level errors, steps or gaps. |
