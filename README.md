@@ -384,6 +384,7 @@ whole once, which also times the paths between its units.
 | Distribution matcher: guard length | GUARD must cover every frame in flight from end to end. Through the codec at 6/7, with the receiver set 400 cycles after the transmitter, five frames are in flight, which the reset value of 8 covers and 4 does not (`doc/dm_test_plan.rst`). |
 | Distribution matcher: transmit lanes | The matcher has 12 lanes instead of the 10 that the average rate needs, because with 10 the second frame after an idle matcher came too late at 6/7 and the codec sent one fill frame. The handover from `nyk_dm_in` to the matcher is combinational. |
 | Distribution matcher: suite run time | The block's tests take about 15 minutes on 8 cores alone (about 33 CPU minutes), over the ten minutes aimed at, mostly the system bench, which builds two full-size codecs. |
+| Distribution matcher: repeated code | The block's AXI4-Lite handshake is a module of its own (`nyk_dm_axil`), but the codec's and the carrier-phase recovery's register blocks still carry their own copies. The block's testbench repeats the firmware model and trace code of the carrier-phase recovery's testbench, its runner repeats parts of `run_cpr.py`, and the receive unit benches share their stimulus code by copy. |
 | Carrier-phase recovery: phase-noise penalty | At 200 kHz the floating-point algorithm needs 1.03 dB over known-phase detection at +5 MHz (0.94 dB at 0 MHz), against at most 1.0 dB (`make accuracy`). About 0.7 dB of it comes from the block's own cycle slips with the window of 17 cycles per polarization, each of which leaves wrong quadrants until the next header. The algorithm is the specification's and was measured once, not tuned. A joint-polarization search in the floating-point model needs 0.45 to 0.49 dB at the same points and slips about fifty times less often (`make accuracy-cpr-search`, `doc/cpr_accuracy.rst`, review cases CPR-06 to CPR-08), but the specification, the bit-exact model and the RTL still carry the per-polarization search. |
 | Carrier-phase recovery: spontaneous slips | At Es/N0 = 12.7 dB (BER 2e-2) the top-level cases see a slip in roughly one frame in three to ten, and at 10 dB in about half the frames. Each is corrected at the next header and costs that one frame through the codec (`cpr_cr01_slip_ber`, `cpr_slip_ber`). |
 | Carrier-phase recovery: level headroom | At the reset LEVEL of 32 the constellation's corners turned by up to 45 degrees reach 136 and clip in the 8-bit input, which costs 0.19 to 0.35 dB against floating point, so the fixed-point figure is taken at A = 24. The equalizer's gain control should hold A near 24. |
