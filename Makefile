@@ -198,11 +198,14 @@ mutants:
 PROOFS ?= $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 
-FORMAL_JOBS ?= 4
+# Two proofs at a time, the longest first, so that the check-engine proof
+# keeps a core while the test suite runs alongside
+FORMAL_JOBS ?= 2
+FORMAL_FIRST := check_flag
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOFS))); \
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_FIRST),$(PROOFS)) $(filter-out $(FORMAL_FIRST),$(PROOFS)))); \
 	  status=$$?; cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOFS))) 2>/dev/null; \
 	  for proof in $(PROOFS); do [ -f $(FORMAL_DIR)/$$proof.result ] || { echo "$$proof FAIL (no result)"; status=1; }; done; \
 	  exit $$status

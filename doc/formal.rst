@@ -11,12 +11,13 @@ architecture's rules on those inputs are written as assumptions. Apart from
 the check engine, the datapaths either fall out of the cone of influence or
 are cut off, as noted below.
 
-``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, writes its
-work and log to ``build/formal/``, prints one line a proof and fails if any
-proof fails, stays undecided or passes its time limit. Every proof has a limit
-of 300 seconds, except ``check_flag`` with 1,500, because it alone takes 7 to
-10 minutes on a loaded machine. Run times below are from single runs on a
-shared machine.
+``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, two at a
+time (``FORMAL_JOBS``) with ``check_flag`` first, writes its work and log to
+``build/formal/``, prints one line a proof and fails if any proof fails, stays
+undecided or passes its time limit. Every proof has a limit of 300 seconds,
+except ``check_flag`` with 3,600, because it alone takes 7 to 10 minutes on a
+quiet machine and ran past 1,500 seconds once alongside the test suite and
+three other proofs. Run times below are from single runs on a shared machine.
 ``make formal PROOFS="csr_response out_flag"`` runs a subset.
 
 The RTL is read with ``read_slang``, which takes only immediate assertions

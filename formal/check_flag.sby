@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 10
-timeout 1500
+timeout 3600
 
 [engines]
 smtbmc bitwuzla

@@ -8,7 +8,10 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 HERE = os.path.join(ROOT, "dv", "unit", "shape")
-COVERAGE = os.environ.get("NYK_COVERAGE")
+# The loop bench builds the whole codec at four sizes, so it runs without
+# coverage even in a coverage run: the top-level shaped cases count the same
+# lines at a fraction of the time.
+COVERAGE = None
 
 
 def file_list(path):
