@@ -198,9 +198,9 @@ mutants:
 PROOFS ?= $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 
-# Two proofs at a time, the longest first, so that the check-engine proof
-# keeps a core while the test suite runs alongside
-FORMAL_JOBS ?= 2
+# One proof at a time by default, the longest first. Several at once beside
+# the test suite starved the longer proofs of their time limits.
+FORMAL_JOBS ?= 1
 FORMAL_FIRST := check_flag
 
 formal:

@@ -11,13 +11,15 @@ architecture's rules on those inputs are written as assumptions. Apart from
 the check engine, the datapaths either fall out of the cone of influence or
 are cut off, as noted below.
 
-``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, two at a
-time (``FORMAL_JOBS``) with ``check_flag`` first, writes its work and log to
-``build/formal/``, prints one line a proof and fails if any proof fails, stays
-undecided or passes its time limit. Every proof has a limit of 300 seconds,
-except ``check_flag`` with 3,600, because it alone takes 7 to 10 minutes on a
-quiet machine and ran past 1,500 seconds once alongside the test suite and
-three other proofs. Run times below are from single runs on a shared machine.
+``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, one at a
+time by default (``FORMAL_JOBS``) with ``check_flag`` first, writes its work
+and log to ``build/formal/``, prints one line a proof and fails if any proof
+fails, stays undecided or passes its time limit. Every proof has a limit of
+300 seconds, except ``buf_order`` and the three decoder proofs with 900 and
+``check_flag`` with 3,600. With several proofs at once beside the test suite,
+``check_flag`` ran past 1,500 seconds and ``dec_drain`` past 300, so the
+limits were raised and CI runs the proofs one at a time again. Run times below
+are from single runs on a shared machine.
 ``make formal PROOFS="csr_response out_flag"`` runs a subset.
 
 The RTL is read with ``read_slang``, which takes only immediate assertions
