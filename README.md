@@ -154,7 +154,7 @@ named:
 | Whole block laid out flat, slow / fast corner | every net routed, no router DRC violation, setup and hold at least 0 ps | pass: setup +77.3 ps / +765.3 ps, hold +71.7 ps / +7.7 ps, every one of 129,034 nets routed, no violation, 116,517 cells, 16,093 um2 | `make pnr PNR_UNITS=nyk_cpr PNR_LIST=rtl/nyk_cpr.f` |
 | Routed units equal to their RTL | every unit | all six units | `make equivalence EQUIV_LIST=rtl/nyk_cpr.f` |
 | Synthesized netlist in top-level cases, started from unknown values | every check passes and every control output is known after reset | all 23 cases of the block alone pass on the 87,461-cell netlist, bit-exact with the model | `make gatelevel-cpr` (`cpr_smoke` by default, the others through `CPR_GATE_CASES`) |
-| Line and branch coverage of `rtl/nyk_cpr*.v` | at least 90% each, every exclusion with its reason, every cover point hit | on the RTL before the rotator's rings and the split table products: 100% of lines (235 of 235), 100% of branches (262 of 262), 42 lines excluded inside three constant functions that run only at elaboration, all 63 cover points and every checker cover property hit | `make coverage` |
+| Line and branch coverage of `rtl/nyk_cpr*.v` | at least 90% each, every exclusion with its reason, every cover point hit | 100% of lines (244 of 244), 100% of branches (268 of 268), 42 lines excluded inside three constant functions that run only at elaboration, all 63 cover points and every checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Proofs | the fixed latency, the correction boundary, corrections only at expected or confirmed header positions, the window sum, counters and reset rules | 6 proofs, all unbounded (PDR or k-induction at depth 3 or 4) at small sizes, each property also an assertion in the bound checkers | `make formal` (`cpr_*`) |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 19 killed, 7 proved equivalent, 1 waived (M49), 3 removed because synthesis cannot elaborate them; of the four rows in the changed files, M31, M54, M59 and M60, all killed again on the present RTL | `make mutants` (`--only` for the four) |
 
@@ -221,6 +221,7 @@ named:
 | Codec in shaped mode | every invariant, the latency, the throughput and the tests as in the standard order, four lost announcements included | H.c = 0 at every rate after the shaped order is undone; every rate, rate steps with three frames in decode, odd and even extension counts, four lost announcements and fill frames pass bit-exact with the model | `make test` (`model_shape`, `shaped_*`, `shape_loop_*`) |
 | Estimator in shaped mode | within 0.3 dB over 6 to 16 dB, scale 0.7 to 1.4, every tested W | missed: worst single frame 0.60 to 2.26 dB at W = 28, 37 and 46 (known issues) | `make accuracy` |
 | Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | missed by 73 ps (best seen 67 ps), on the matcher lane's loop; 180,877 cells, 59,513 registers, 31,566 um2 | `make synth-dm` |
+| Line and branch coverage of `rtl/nyk_dm*.v` | at least 90% each, every exclusion with its reason, every cover point hit (at closure) | 99.3% of lines (150 of 151), 99.5% of branches (378 of 380), no exclusion; reported without a target, and the block's cover points are not defined yet | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 23 killed, 2 removed because they do not build, 5 surviving and listed | `make mutants` |
 
 ## Layout
@@ -327,7 +328,7 @@ of one `make test`.
 | Whole top laid out flat at LIFT = 32, as an assembly check | as for the units | pass: setup +110.5 ps (WC) / +615.2 ps (BC), hold +31.0 ps (WC) / +14.4 ps (BC), 253,973 cells, 43,666 um2, every net routed, no DRC violation; paths between units setup +190.8 ps (WC), hold +17.2 ps (BC) | `make pnr PNR_UNITS=nyk_fec`, `make top-paths` |
 | Routed units equal to their RTL | every unit | all seven units, register files compared at their pins | `make equivalence` |
 | Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | all 39 LIFT = 32 top-level cases pass on the 170,966-cell netlist, every control output known after reset, and their traces are identical to the RTL's in the same simulator | `make gatelevel` (two cases by default, the others through `GATE_CASES`; the traces compared by hand) |
-| Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.0% of lines (508 of 513), 99.4% of branches (805 of 810), no exclusion, every cover point and checker cover property hit | `make coverage` |
+| Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.1% of lines (540 of 545), 99.4% of branches (847 of 852), shaped line order included, no exclusion, every cover point and checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Proofs | every property proved | 12 proofs, all unbounded (k-induction or PDR) at LIFT = 32: buffer ownership, release order, release time and spacing, decoder scoreboard, write lanes and the last 7 cycles of the drain, the check engine's flag at all nine rates, line frame period, output sideband, register response, reset rules and counters | `make formal` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
 
@@ -345,12 +346,19 @@ Release latency at each rate, target and measurement (`make test`):
 | 7 | 24/35 | 568 | 1,264 | 1,264 |
 | 8 | 2/3 | 584 | 1,296 | 1,296 |
 
-A clean clone of release 1.1 runs `.ci/run` with both blocks in about 35
-minutes on 8 cores: `make lint` 23 s, `make elab` 2 s, `make test` 609 s (285
-tests passed, the two known failures listed), `make coverage` 959 s and
-`make mutants` 514 s (57 rows of both blocks) one after the other, with
-`make formal` (the 18 proofs, 17 minutes of it the codec's check-engine
-proof) taking 2,107 s alongside them.
+A clean clone of this submission ran `.ci/run` in about 65 minutes on 8
+cores: `make lint` 28 s, `make elab` 2 s, `make test` with coverage builds
+2,887 s (415 passed, 0 failed, the two known failures listed),
+`make coverage-report` 10 s and `make mutants` 1,000 s (85 rows of the three
+blocks: 64 killed, 21 survivors listed), one after the other. In that run
+`make formal` failed: with four proofs at once beside the test suite,
+`check_flag` ran past its limit of 1,500 s. A second run with two at a time
+saw `dec_drain` pass its limit of 300 s, while its tests (415 passed, 0
+failed, 2,849 s, the shaped loop bench without coverage) and coverage report
+passed again. The proofs now run one at a time again with longer limits for
+the longest (`doc/formal.rst`). On a clean clone of the final commit, beside
+that second run's test suite, all 18 passed in 1,882 s, `check_flag` in
+1,299 s. The half hour aimed at is not met (known issues).
 
 The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
 unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
@@ -375,6 +383,7 @@ whole once, which also times the paths between its units.
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
 | Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
+| CI run time | `.ci/run` takes about 65 minutes on 8 cores, against the half hour aimed at. One run of the suite with coverage builds replaced the two runs of release 1.1, but the suite has grown by the distribution matcher's tests (about 33 CPU minutes, two full-size codecs in its system bench) and the codec's shaped cases, and shared coverage builds of the codec keep several top-level cases waiting. On a machine with 2 cores it would take several times as long. |
 | Codec: synthesis margin after the shaped line order | `make synth` now misses 600 MHz by 7 ps in the layout estimate (release 1.1: +2 ps), on the `nyk_sync` tracker, whose logic did not change; a higher-effort run missed by 38 ps on a `nyk_csr` counter path. The layouts at LIFT = 32 and the equivalence runs of the changed units (`nyk_enc`, `nyk_sync`, `nyk_buf`, `nyk_est`, `nyk_csr`) have not been run again since the change (`doc/timing.rst`). |
 | Codec: unit benches in shaped mode | The encoder's and the estimator's unit benches tie the shaping inputs to 0. Shaped mode is checked by the loop bench (`shape_loop_*`) and the top-level cases (`shaped_*`). |
 | Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
