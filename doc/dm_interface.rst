@@ -69,6 +69,10 @@ Ports
      - out
      - 1
      - Last beat of an information frame
+   * - ``m_info_tuser``
+     - out
+     - 1
+     - First beat of an information frame (the codec's start mark)
    * - ``s_info_tdata``
      - in
      - 64
@@ -239,9 +243,9 @@ go back from one frame to the next.
 A frame is offered on ``m_info`` only once all its bits are held, so nothing
 is offered while the client is dry and the codec then sends fill frames.
 Frames are offered in the order they began. Each takes 24Z/64 beats (96 at
-Z = 256) with ``m_info_tlast`` on its last beat, and ``m_info_tvalid`` stays
-high from its first beat until its last beat has been taken. The block holds
-at most two complete frames.
+Z = 256) with ``m_info_tuser`` on its first beat and ``m_info_tlast`` on its
+last beat, and ``m_info_tvalid`` stays high from its first beat until its last
+beat has been taken. The block holds at most two complete frames.
 
 With the client valid in every cycle, the block keeps the codec's information
 store supplied, so that the codec sends no fill frame after the first data
@@ -253,8 +257,9 @@ Receive direction
 Frames
 ~~~~~~
 
-A frame on ``s_info`` is 24Z/64 valid beats, and the first valid beat after
-reset or after a beat with ``s_info_tlast`` begins one. The codec keeps the
+A frame on ``s_info`` is 24Z/64 valid beats in consecutive cycles, and the
+first valid beat after reset, after a beat with ``s_info_tlast`` or after a
+cycle without ``s_info_tvalid`` begins one. The codec keeps the
 last beats of two frames at least 200 cycles apart, and the block relies on
 that spacing. The block samples CONTROL.RX_ENABLE, RX_COMPOSITION.W and
 RX_COMPOSITION.GUARD at a frame's first beat. A frame that begins while
@@ -266,9 +271,13 @@ ends in a framing error.
 
 A frame whose ``s_info_tlast`` comes before its last beat ends at that beat.
 A frame whose last beat lacks ``s_info_tlast`` ends there, and the beats up to
-and including the next beat with ``s_info_tlast`` are discarded. Either frame
-is a framing error: it is discarded and counted, and gives no packet. A reset
-that ends in the middle of a codec burst therefore makes one framing error.
+and including the next beat with ``s_info_tlast`` or before the next cycle
+without ``s_info_tvalid`` are discarded. A frame whose beats stop before its
+last beat ends in the first cycle without ``s_info_tvalid``, because the codec
+never leaves a gap inside a frame. Each of these frames is a framing error: it
+is discarded and counted, and gives no packet. A reset of either block alone
+in the middle of a codec burst therefore makes one framing error, and the
+next frame is received whole.
 
 The block holds two frames, each from its first beat to its packet's last
 beat. The codec's release rule keeps the last beats of frames i and i+2 at
@@ -466,7 +475,8 @@ not in it, and an increment in the cycle of a clear is kept.
      - 1 with RX_FRAMES for a packet with BAD
    * - 0x11C
      - RX_FRAMING_ERRORS
-     - 1 in the cycle of the beat that ends a frame with a framing error
+     - 1 in the cycle of the beat, or of the first cycle without a beat,
+       that ends a frame with a framing error
 
 Reset
 -----
@@ -479,6 +489,10 @@ every cycle in which ``rst`` is high. Reset discards the client bits held,
 the frames in assembly and in the frame buffers, the frames being received
 and the packets not yet sent, and sets every register to its reset value. The
 first cycle after ``rst`` falls may carry a transfer on every port. A frame
-being offered on ``m_info`` when reset rises is cut short, which the codec
-counts as a framing error. The stream on ``s_data`` restarts with the first
-beat taken after reset.
+being offered on ``m_info`` when reset rises is cut short. The first frame
+after reset carries ``m_info_tuser`` on its first beat, so the codec discards
+the cut frame there with one framing error and encodes every frame sent after
+reset. The stream on ``s_data`` restarts with the first beat taken after
+reset. A frame being received on ``s_info`` when reset rises is lost. The
+rest of its beats after reset form a frame that ends early, which is a
+framing error with RX_ENABLE set.

@@ -67,6 +67,10 @@ Ports
      - in
      - 1
      - Last beat of an information frame
+   * - ``s_info_tuser``
+     - in
+     - 1
+     - Start mark, first beat of an information frame (tie low if unused)
    * - ``m_code_data``
      - out
      - 16
@@ -338,6 +342,14 @@ An information frame is 24Z/64 beats (96 at Z = 256) on ``s_info``, with
 * A frame whose last beat lacks ``s_info_tlast`` is discarded, a framing
   error is counted, and beats are discarded up to and including the next beat
   with ``s_info_tlast``. The beat after it starts a new frame.
+* A beat with ``s_info_tuser`` high always starts a new frame. A frame in
+  progress before it is discarded and a framing error is counted. A discard
+  up to the next ``s_info_tlast`` ends there without another framing error.
+
+A beat counts at most one framing error. A source that restarts on a reset of
+its own sets ``s_info_tuser`` on its first beat, so that only the frame it cut
+is lost. A source that ties ``s_info_tuser`` low is framed by
+``s_info_tlast`` alone.
 
 Line output
 ~~~~~~~~~~~
