@@ -360,8 +360,9 @@ In LOCKED, at a known position (the previous word accepted):
   is missed, and a word that is not accepted at this decision is counted as
   failed. A later acceptance after a search does not take the count back.
 
-At a searched position the header is found when the polarizations agree,
-and a slip there is corrected only when its control word is also valid. A
+At a searched position the header is found when the polarizations agree. A
+slip there is corrected only when its control word is also valid, and it is
+counted and raises SLIP as at a known position. A
 header missed after a search that found nothing counts as a miss.
 
 The fifth consecutive miss loses lock. The tracker enters HUNT, the

@@ -249,7 +249,8 @@ beat has been taken. The block holds at most two complete frames.
 
 With the client valid in every cycle, the block keeps the codec's information
 store supplied, so that the codec sends no fill frame after the first data
-frame at any W, rate mix or rate step.
+frame at any W, rate mix or rate step. A change of W before the block has
+run ahead of the codec (just after reset) can cost one fill frame.
 
 Receive direction
 -----------------
@@ -337,7 +338,8 @@ Composition changes
 
 A frame whose W differs from the W of the frame received before it starts a
 guard. That frame and the next GUARD - 1 frames received are flagged CHANGE
-(none when GUARD is 0). The first frame after reset starts no guard. GUARD must cover
+(none when GUARD is 0). A change within a running guard starts it again
+with its own GUARD. The first frame after reset starts no guard. GUARD must cover
 the frames in flight from end to end. Through the codec at 6/7 up to five
 frames are in flight when the receiver is set 400 cycles after the
 transmitter, which the reset value of 8 covers and a GUARD of 4 does not.

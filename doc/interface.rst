@@ -379,7 +379,8 @@ the same fill payload twice in a row. The first information beat of the first
 fill frame after reset is 0x07C03FF0007C0000.
 
 An information frame whose last beat is accepted in cycle t is sent in the
-first frame whose first line beat is in cycle t + 200 or later. The first line
+first frame whose first line beat is in cycle t + 200 or later and that no
+older information frame takes. The first line
 beat after reset is 4 cycles after ``rst`` falls, and that first frame is
 always a fill frame. The encoder decides each frame 4 cycles before its first
 beat, and samples the target rate and our request then. A slot of the
@@ -436,8 +437,9 @@ d <= 32 and fill otherwise.
    * - HUNT
      - Every stream position is tested. A position with a good alignment word
        and a valid control word (see `Control word reception`_) is a
-       candidate and moves the receiver to CHECK with one good header.
-       Otherwise the search goes on from the next position.
+       candidate and moves the receiver to CHECK with one good header. Its
+       control word is accepted. Otherwise the search goes on from the next
+       position.
    * - CHECK
      - The next header is expected N(e) valid beats after the last one, with
        e from the rate tracking below. A good header there
@@ -675,7 +677,7 @@ bit, so the sequence advances over the unscrambled bits too.
 
 The receiver adds SHAPE.PRIOR, a signed 5-bit LLR (reset 0), to the LLR of
 every amplitude lane in payload beats 0 .. 28Z/16 - 1 of a shaped data frame,
-after reading -16 as -15, and saturates the sum to -15..15. The prior is the
+after reading -16 as -15 in both, and saturates the sum to -15..15. The prior is the
 log ratio of the amplitude bit's probabilities in the LLR format, so for a
 composition with p = W/N it is round(1.75 ln((1 - p)/p)) with the reference
 demapper (2 at W = 37, N = 128). The estimator and the final check's count of
@@ -702,7 +704,8 @@ Registers
 All registers are 32 bits wide and address bits 1:0 are ignored. An access
 to an unmapped address, a write to a read-only register, and a write of a rate
 above 8 answer SLVERR and change nothing. Unmapped reads return zero.
-Write-only registers read as zero with OKAY. Write strobes are honoured per
+Write-only registers read as zero with OKAY. Unused bits read as zero and
+ignore writes. Write strobes are honoured per
 byte. A write without strobes to a writable register answers OKAY and
 changes nothing, and one to an unmapped or read-only address answers SLVERR
 like any other write there. The rate check applies to the CONFIG value after
