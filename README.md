@@ -141,7 +141,7 @@ named:
 | Latency | fixed, identical for every symbol and setting, at most 64 cycles | 64 cycles, every output cycle (valid, symbols, sideband, `irq`) and every register read bit-exact with the model in every top-level case | `make test` (`cpr_*`, through `dv/scripts/cpr_check.py`) |
 | Phase-noise penalty, 200 kHz, offsets 0 and +-5 MHz, BER 2e-2 | at most 1.0 dB over known-phase detection (12.71 dB) | 0.94 dB (0 MHz), 0.97 dB (-5 MHz), 1.03 dB (+5 MHz); 0.28 dB without the bursts of the block's own slips | `make accuracy` |
 | Fixed-point penalty over the floating-point model, same B, W and loop | at most 0.2 dB, with the RTL bit-exact at the corner points | -0.04 to 0.07 dB (level A = 24); the RTL bit-exact with the model at 200 kHz, 13.7 dB and 0, +5 and -5 MHz | `make accuracy`, `make test` (`cpr_corner_200k_*`) |
-| Frequency capture | +-5 MHz from reset and a 1 MHz step settled within 20,000 cycles, no uncorrected slip | frequency word within 97 kHz of the offset after 20,000 cycles, every frame right after acquisition | `make test` (`cpr_freq_plus5`, `cpr_freq_minus5_step`) |
+| Frequency capture | +-5 MHz from reset and a 1 MHz step settled within 20,000 cycles (every read of the frequency word from 20,000 cycles after reset or the step on within 300 kHz of the offset), no uncorrected slip | reads from 20,000 cycles on at most 97.4 kHz off at +5 MHz (5 reads) and 83.3 kHz off at -5 MHz and after the 1 MHz step (4 reads), one seed each, so the spread over seeds is not measured; every frame right after acquisition | `make test` (`cpr_freq_plus5`, `cpr_freq_minus5_step`) |
 | Slips | a quarter, half or three-quarter turn in either polarization or both corrected from the first header after it with a valid control word; only that frame lost through the codec | every scripted and spontaneous slip corrected at the next header; through the demapper and the codec only the frame of each slip lost, every other frame delivered on time | `make test` (`cpr_slip_*`, `cpr_step_*`, `cpr_cr01_slip_ber`, `cpr_system_*`) |
 | False corrections at 10 dB, 200 kHz | none in 10^5 frames | none in 104,400 frames (floating-point model, 49,440 true corrections), none in 2,000 frames of the bit-exact model | `make accuracy` |
 | False acquisition of a frame-less stream at T = 6 | never | 257 candidates, none confirmed | `make accuracy`, `cpr_cr04_frameless` |
