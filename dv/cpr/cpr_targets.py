@@ -242,17 +242,40 @@ def slip_plan(run, level, acquire):
     return slips, lost
 
 
+def planned_checks(case):
+    """Names of the target checks that apply to the case, in the order they run."""
+    expect = case.get("expect", {})
+    frames_checked = expect.get("frames", True) and not expect.get("no_acquire")
+    checks = ["stream"]
+    if "acquire_within" in expect:
+        checks.append("acquisition")
+    checks += ["marks", "slips"]
+    if frames_checked:
+        checks.append("frames")
+    if (expect.get("no_acquire") or expect.get("frames", True) or "acquired_ranges" in expect
+            or "acquire_within" in expect):
+        checks.append("acquired")
+    if expect.get("frequency"):
+        checks.append("frequency")
+    checks.append("registers")
+    if "system" in case:
+        checks.append("system")
+    return checks
+
+
 def check_run(folder, case, log):
-    """Every target of the case, as a list of failure lines."""
+    """Every target of the case, as failure lines under the name of their check."""
     run = Run(folder)
     expect = case.get("expect", {})
-    failures = []
+    failures = {check: [] for check in planned_checks(case)}
 
-    def fail(message):
-        failures.append(message)
-        log("target: " + message)
+    def failer(check):
+        def fail(message):
+            failures.setdefault(check, []).append(message)
+            log(f"target {check}: {message}")
+        return fail
 
-    check_stream(run, fail)
+    check_stream(run, failer("stream"))
     frames_checked = expect.get("frames", True) and not expect.get("no_acquire")
     chan_level = case.get("chan", {}).get("level", 1.0)
     level = case.get("level", 32) * (chan_level if not isinstance(chan_level, list) else 1.0)
@@ -268,7 +291,8 @@ def check_run(folder, case, log):
             if candidates:
                 acquire.append(candidates[0])
     if "acquire_within" in expect:
-        acquire = delayed_acquisition(run, acquire, expect["acquire_within"], fail)
+        acquire = delayed_acquisition(run, acquire, expect["acquire_within"],
+                                      failer("acquisition"), failer("acquired"))
     log(f"acquisition expected at frames {acquire}")
     planned_slips, planned_lost = slip_plan(run, level, acquire)
     free = set()
@@ -279,6 +303,7 @@ def check_run(folder, case, log):
                     if (run.frame_first_cycle(f) or 0) < expect["free_until"])
 
     # MARKS
+    fail = failer("marks")
     marks = {c: u for c, u in enumerate(run.out_user[:run.cycles])
              if u & (HEADER | HEADER_SLOT | SLIP_X | SLIP_Y)}
     frame_at = {}
@@ -301,6 +326,7 @@ def check_run(folder, case, log):
         for bit, polarization in ((SLIP_X, "x"), (SLIP_Y, "y")):
             if user & bit and frame is not None and frame["index"] not in free:
                 seen_slips.setdefault(frame["index"], set()).add(polarization)
+    fail = failer("slips")
     if expect.get("slips") == "any":
         quiet = expect.get("no_slip_after")
         late = [n for n in seen_slips if quiet is not None
@@ -324,6 +350,7 @@ def check_run(folder, case, log):
         else:
             log(f"slip marks as expected: {format_slips(slips)}")
         lost_to_slips = set()
+    fail = failer("marks")
     no_header = set(expect.get("no_header", []))
     if expect.get("header_marks", True) and frames_checked:
         for segment, first in enumerate(acquire):
@@ -343,6 +370,7 @@ def check_run(folder, case, log):
                 fail(f"frame {index}: HEADER mark where the header must pass unmarked")
 
     # FRAME BY FRAME
+    fail = failer("frames")
     limit = expect.get("ser_limit", 0.1)
     lost = set(expect["lost"] if "lost" in expect else planned_lost) | free | lost_to_slips
     right = {}
@@ -369,13 +397,14 @@ def check_run(folder, case, log):
                 fail(f"frame {index} leaves right, expected wrong")
 
     # ACQUIRED
-    check_acquired(run, expect, acquire, fail, log)
+    check_acquired(run, expect, acquire, failer("acquired"), log)
 
     # FREQUENCY
     if expect.get("frequency"):
-        check_frequency(run, expect["frequency"], fail, log)
+        check_frequency(run, expect["frequency"], failer("frequency"), log)
 
     # REGISTERS
+    fail = failer("registers")
     last = {}
     for cycle, kind, address, data, response in run.transfers:
         if kind == "R" and response == 0:
@@ -394,7 +423,7 @@ def check_run(folder, case, log):
     if not any(t[1] == "R" for t in run.transfers):
         fail("no register read in the run")
     if "system" in case:
-        check_system(run, case, acquire, lost, fail, log)
+        check_system(run, case, acquire, lost, failer("system"), log)
     return failures
 
 
@@ -464,10 +493,14 @@ def check_system(run, case, acquire, lost, fail, log):
         fail(f"{len(lost_seen)} frames lost, expected {expect['system_lost_count']}")
 
 
-def delayed_acquisition(run, acquire, allowed, fail):
+def delayed_acquisition(run, acquire, allowed, fail_late, fail_never):
     """Acquisition may take up to `allowed` more headers than the first valid
     one, while the frequency loop pulls in. The frame before the first header
-    that carries ACQUIRED is then the acquisition frame."""
+    that carries ACQUIRED is then the acquisition frame.
+
+    A late acquisition fails through fail_late. ACQUIRED that never rises on a
+    header fails through fail_never, so that an excused late acquisition does
+    not excuse a missing one."""
     starts = {run.frame_first_cycle(f) + LATENCY: f["index"] for f in run.frames
               if run.frame_first_cycle(f) is not None}
     found = []
@@ -475,10 +508,10 @@ def delayed_acquisition(run, acquire, allowed, fail):
         begin, end = run.segments[segment]
         rise = next((c for c in range(begin, end) if run.out_user[c] & ACQUIRED), None)
         if rise is None or rise not in starts:
-            fail(f"segment {segment}: ACQUIRED never rises on a header")
+            fail_never(f"segment {segment}: ACQUIRED never rises on a header")
             found.append(first)
         elif starts[rise] - 1 > first + allowed:
-            fail(f"segment {segment}: acquired at frame {starts[rise] - 1}, more than "
+            fail_late(f"segment {segment}: acquired at frame {starts[rise] - 1}, more than "
                  f"{allowed} headers after frame {first}")
             found.append(starts[rise] - 1)
         else:
@@ -586,8 +619,9 @@ def main():
     with open(os.path.join(folder, "cpr_case.json")) as handle:
         case = json.load(handle)
     failures = check_run(folder, case, print)
-    print("targets " + ("passed" if not failures else f"FAILED ({len(failures)})"))
-    return 1 if failures else 0
+    failed = sum(len(messages) for messages in failures.values())
+    print("targets " + ("passed" if not failed else f"FAILED ({failed})"))
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -6,6 +6,7 @@ import hashlib
 import json
 import math
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -242,6 +243,47 @@ def scenario_lines(case, registers):
     return lines
 
 
+# RESULTS
+class Checks:
+    """The result line of every check of the run, in the format that
+    dv/run_tests.py reads to scope a known failure to its checks."""
+
+    def __init__(self, names):
+        self.names = list(names)
+        self.passed = {}
+        print("CHECK-PLAN " + " ".join(self.names), flush=True)
+
+    def report(self, name, passed, detail=""):
+        self.passed[name] = passed
+        line = f"CHECK {name} {'PASS' if passed else 'FAIL'}"
+        if detail:
+            line += " " + " ".join(str(detail).split())
+        print(line, flush=True)
+
+    def finish(self, reason):
+        """Fail every check not reported yet, close the list and give the exit code."""
+        for name in self.names:
+            if name not in self.passed:
+                self.report(name, False, reason)
+        print("CHECK-END", flush=True)
+        return 0 if all(self.passed.values()) else 1
+
+
+def simulation_result(code, text, system):
+    """Whether the simulation passed, and why not."""
+    if code == 124:
+        return False, "time-out"
+    if code != 0:
+        return False, f"exit {code}"
+    for tag in ("TB_RESULT", "SYSTEM_RESULT") if system else ("TB_RESULT",):
+        found = re.findall(rf"^{tag} errors=(\d+)", text, re.MULTILINE)
+        if len(found) != 1:
+            return False, f"{len(found)} {tag} lines"
+        if int(found[0]):
+            return False, f"{tag} errors={found[0]}"
+    return True, ""
+
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser()
@@ -285,18 +327,20 @@ def main():
     def log(message):
         print(f"[{name}] {message}", flush=True)
 
+    checks = Checks(["simulation", "model"] + (["cover"] if COVERAGE else [])
+                    + cpr_targets.planned_checks(case))
     if second:
         command = second_command(system, rtl_list, case.get("seed", 1), args.start, run_dir, log,
                                  not args.no_checkers)
         if command is None:
             log("FAIL: no file list")
-            return 1
+            return checks.finish("not run, no file list")
         log(f"second simulator, start state {args.start}")
     else:
         binary = build(system, rtl_list, build_root, log)
         if binary is None:
             log("FAIL: no simulator binary")
-            return 1
+            return checks.finish("not run, no simulator binary")
 
     registers = Registers()
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "code_table.py"),
@@ -328,47 +372,50 @@ def main():
             sim_code = 124
     with open(os.path.join(run_dir, "sim.log")) as handle:
         sim_text = handle.read()
-    for line in [l for l in sim_text.splitlines() if "ERROR" in l or "%Error" in l][:20]:
+    errors = [l for l in sim_text.splitlines() if "ERROR" in l or "%Error" in l]
+    for line in errors[:20]:
         log("sim: " + line)
-    results = []
-    sim_ok = sim_code == 0 and "TB_RESULT errors=0" in sim_text
-    if system:
-        sim_ok = sim_ok and "SYSTEM_RESULT errors=0" in sim_text
+    sim_ok, sim_detail = simulation_result(sim_code, sim_text, system)
     detail = "time-out" if sim_code == 124 else f"exit {sim_code}"
     log(f"simulation {'passed' if sim_ok else 'FAILED'} ({detail}, {time.time() - start:.0f} s)")
-    results.append(sim_ok)
+    checks.report("simulation", sim_ok, "; ".join([sim_detail] + errors[:1]) if not sim_ok else "")
 
     if args.no_model:
         log("model comparison left out")
-        results.append(False)
+        checks.report("model", False, "left out")
     elif not os.path.exists(MODEL_CHECK):
         log("FAILED: model comparison dv/scripts/cpr_check.py not found")
-        results.append(False)
+        checks.report("model", False, "dv/scripts/cpr_check.py not found")
     else:
-        check = subprocess.run([sys.executable, MODEL_CHECK, run_dir], cwd=ROOT)
-        log(f"model comparison {'passed' if check.returncode == 0 else 'FAILED'}")
-        results.append(check.returncode == 0)
+        check = subprocess.run([sys.executable, MODEL_CHECK, run_dir], cwd=ROOT,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        print(check.stdout, end="", flush=True)
+        model_ok = check.returncode == 0 and "cpr_check: PASS" in check.stdout.splitlines()
+        log(f"model comparison {'passed' if model_ok else 'FAILED'}")
+        summary = [l for l in check.stdout.splitlines() if l.startswith("cpr_check:")]
+        checks.report("model", model_ok,
+                      "" if model_ok else (summary[-1] if summary else f"exit {check.returncode}"))
 
     if COVERAGE:
         cover = subprocess.run([sys.executable, os.path.join(HERE, "cpr_cover.py"), run_dir,
                                 "--out", os.path.join(COVERAGE, f"cpr_{name}.cover.json")],
                                cwd=ROOT)
         log(f"cover points {'counted' if cover.returncode == 0 else 'NOT counted'}")
-        results.append(cover.returncode == 0)
+        checks.report("cover", cover.returncode == 0)
 
     if sim_ok:
         failures = cpr_targets.check_run(run_dir, case, log)
-        log(f"target checks {'passed' if not failures else 'FAILED'}")
-        results.append(not failures)
+        failed = [check for check, messages in failures.items() if messages]
+        log(f"target checks {'FAILED: ' + ', '.join(failed) if failed else 'passed'}")
+        for check, messages in failures.items():
+            more = f" (and {len(messages) - 1} more)" if len(messages) > 1 else ""
+            checks.report(check, not messages, messages[0] + more if messages else "")
     else:
         log("target checks not run")
-        results.append(False)
 
-    if all(results):
-        log("PASS")
-        return 0
-    log("FAIL")
-    return 1
+    code = checks.finish("not run, the simulation failed")
+    log("PASS" if code == 0 else "FAIL")
+    return code
 
 
 if __name__ == "__main__":
