@@ -3,15 +3,30 @@
 import argparse
 import glob
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 VERILATOR_BENCHES = ("dv/scripts/run_top.py", "dv/unit/run_unit.py", "dv/unit/enc/run.py",
                      "dv/cpr/run_cpr.py", "dv/dm/unit/run.py", "dv/dm/unit/run_rx.py",
                      "dv/dm/loop/run.py", "dv/dm/run_dm.py")
+CHECK_NAME = r"[a-z][a-z0-9_]*"
+PLAN_LINE = re.compile(rf"CHECK-PLAN((?: {CHECK_NAME})+)")
+RESULT_LINE = re.compile(rf"CHECK ({CHECK_NAME}) (PASS|FAIL)(?: (.*))?")
+END_LINE = "CHECK-END"
+EXCUSED = re.compile(rf"{CHECK_NAME}(?:,{CHECK_NAME})*")
+
+
+class KnownFailure:
+    def __init__(self, checks, reason, error=None):
+        self.checks = checks
+        self.reason = reason
+        self.error = error
 
 
 def load_suite(known_failures):
@@ -23,20 +38,114 @@ def load_suite(known_failures):
                 if not line or line.startswith("#"):
                     continue
                 name, command = [part.strip() for part in line.split("|", 1)]
-                tests.append((name, command, name in known_failures))
+                tests.append((name, command, known_failures.get(name)))
     return tests
 
 
+def parse_known_failures(lines):
+    """Entries by test name. A malformed or repeated entry is kept with its error,
+    so that its test fails instead of being excused."""
+    entries = {}
+    for number, line in enumerate(lines, 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        name = fields[0]
+        if name in entries:
+            entries[name] = KnownFailure(set(), "", f"listed twice in known_failures.txt "
+                                                     f"(line {number})")
+        elif len(fields) < 3 or not EXCUSED.fullmatch(fields[1]):
+            entries[name] = KnownFailure(set(), "", f"known_failures.txt line {number} does not "
+                                                     "give the excused checks and a reason")
+        else:
+            entries[name] = KnownFailure(set(fields[1].split(",")), fields[2])
+    return entries
+
+
 def load_known_failures():
-    names = set()
-    path = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    names.add(line.split()[0])
-    return names
+    if not os.path.exists(KNOWN_FAILURES):
+        return {}
+    with open(KNOWN_FAILURES) as handle:
+        return parse_known_failures(handle.readlines())
+
+
+def read_checks(text):
+    """The planned checks, the reported results and every breach of the format."""
+    plan = None
+    results = {}
+    ended = False
+    problems = []
+    for line in text.splitlines():
+        if not (line.startswith("CHECK ") or line.startswith("CHECK-")):
+            continue
+        plan_match = PLAN_LINE.fullmatch(line)
+        result_match = RESULT_LINE.fullmatch(line)
+        if ended:
+            problems.append(f"result line after {END_LINE}: {line}")
+        elif plan_match:
+            if plan is not None:
+                problems.append("more than one CHECK-PLAN line")
+            plan = plan_match.group(1).split()
+        elif result_match:
+            name, outcome, detail = result_match.groups()
+            if plan is None:
+                problems.append(f"check {name} reported before CHECK-PLAN")
+            elif name not in plan:
+                problems.append(f"check {name} reported but not planned")
+            if name in results:
+                problems.append(f"check {name} reported twice")
+            results[name] = (outcome, detail or "")
+        elif line == END_LINE:
+            ended = True
+        else:
+            problems.append(f"unparsable result line: {line}")
+    if plan is None:
+        problems.append("no CHECK-PLAN line")
+    else:
+        missing = [name for name in plan if name not in results]
+        if missing:
+            problems.append("checks not reported: " + ", ".join(missing))
+    if not ended:
+        problems.append(f"no {END_LINE} line, the run did not complete")
+    return plan or [], results, problems
+
+
+def classify(code, timed_out, text, entry):
+    """Status of a listed test and the lines that explain it.
+
+    The test is a known failure only when it ran to its end with exit code 1,
+    reported every planned check in the format of read_checks, and the failed
+    checks are exactly the excused ones. Everything else is a FAIL, an excused
+    check that passed included, so that the list is mended."""
+    if entry.error:
+        return "FAIL", [entry.error]
+    if timed_out:
+        return "FAIL", ["time-out"]
+    reasons = []
+    plan, results, problems = read_checks(text)
+    reasons += problems
+    if code not in (0, 1):
+        reasons.append(f"exit code {code}, the run did not complete")
+    unknown = sorted(entry.checks - set(plan))
+    if plan and unknown:
+        reasons.append("excused checks not planned by the run: " + ", ".join(unknown))
+    failed = [name for name, (outcome, _) in results.items() if outcome == "FAIL"]
+    for name in failed:
+        if name not in entry.checks:
+            detail = results[name][1]
+            reasons.append(f"check {name} failed" + (f": {detail}" if detail else ""))
+    for name in sorted(entry.checks & set(plan)):
+        if name in results and results[name][0] == "PASS":
+            reasons.append(f"excused check {name} passed, so the entry in "
+                           "dv/tests/known_failures.txt must be removed or narrowed")
+    if code == 0 and failed:
+        reasons.append("exit code 0 although checks failed")
+    if reasons:
+        return "FAIL", reasons
+    notes = [f"excused {name}: {results[name][1]}" for name in sorted(entry.checks)]
+    notes.append("passed: " + " ".join(name for name in plan if name not in entry.checks))
+    return "KNOWN-FAIL", notes
 
 
 def main():
@@ -52,7 +161,9 @@ def main():
     args = parser.parse_args()
 
     known = load_known_failures()
-    tests = [t for t in load_suite(known) if args.match in t[0]]
+    suite = load_suite(known)
+    stale = sorted(set(known) - {t[0] for t in suite})
+    tests = [t for t in suite if args.match in t[0]]
     if args.coverage:
         data = os.path.abspath(args.coverage)
         if os.path.isdir(data):
@@ -71,13 +182,12 @@ def main():
     passed = failed = expected_fail = 0
     running = []
     pending = list(tests)
-    results = []
 
     def launch(test):
-        name, command, is_known = test
+        name, command, entry = test
         log = open(os.path.join(log_dir, name + ".log"), "w")
         proc = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log,
-                                stderr=subprocess.STDOUT)
+                                stderr=subprocess.STDOUT, start_new_session=True)
         return (test, proc, log, time.time())
 
     while pending or running:
@@ -87,33 +197,44 @@ def main():
         for item in list(running):
             test, proc, log, start = item
             code = proc.poll()
+            timed_out = False
             if code is None and time.time() - start > args.timeout:
-                proc.kill()
+                # The whole process group goes, so no simulator keeps running.
+                os.killpg(proc.pid, signal.SIGKILL)
                 code = proc.wait()
-                code = code if code else 124
+                timed_out = True
             if code is None:
                 continue
             log.close()
             running.remove(item)
-            name, _, is_known = test
+            name, _, entry = test
             elapsed = time.time() - start
-            if code == 0:
+            with open(os.path.join(log_dir, name + ".log"), errors="replace") as handle:
+                text = handle.read()
+            notes = []
+            if entry is not None:
+                status, notes = classify(code, timed_out, text, entry)
+            elif code == 0 and not timed_out:
                 status = "PASS"
-                passed += 1
-            elif is_known:
-                status = "KNOWN-FAIL"
-                expected_fail += 1
             else:
                 status = "FAIL"
+                if timed_out:
+                    notes = ["time-out"]
+            if status == "PASS":
+                passed += 1
+            elif status == "KNOWN-FAIL":
+                expected_fail += 1
+            else:
                 failed += 1
-            results.append(name)
             print(f"{status:10s} {name} ({elapsed:.1f} s)", flush=True)
+            for line in notes:
+                print("    " + line)
             if status == "FAIL":
-                with open(os.path.join(log_dir, name + ".log")) as handle:
-                    tail = handle.read().splitlines()[-25:]
-                for line in tail:
+                for line in text.splitlines()[-25:]:
                     print("    " + line)
 
+    for name in stale:
+        print(f"known failure listed for no test in the suite: {name}")
     print(f"known failures listed: {expected_fail}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
