@@ -271,17 +271,18 @@ class Checks:
 
 def simulation_result(code, text, system):
     """Whether the simulation passed, and why not."""
+    problems = []
     if code == 124:
-        return False, "time-out"
-    if code != 0:
-        return False, f"exit {code}"
+        problems.append("time-out")
+    elif code != 0:
+        problems.append(f"exit {code}")
     for tag in ("TB_RESULT", "SYSTEM_RESULT") if system else ("TB_RESULT",):
         found = re.findall(rf"^{tag} errors=(\d+)", text, re.MULTILINE)
         if len(found) != 1:
-            return False, f"{len(found)} {tag} lines"
-        if int(found[0]):
-            return False, f"{tag} errors={found[0]}"
-    return True, ""
+            problems.append(f"{len(found)} {tag} lines")
+        elif int(found[0]):
+            problems.append(f"{tag} errors={found[0]}")
+    return not problems, ", ".join(problems)
 
 
 # MAIN
