@@ -246,9 +246,117 @@ the block bench when ``NYK_COVERAGE`` is set, and runs the case under a
 time-out. A case with a
 ``system`` section builds the system bench from ``rtl/nyk_fec_z256.f`` and
 ``rtl/nyk_cpr_units.f``. The runner exits non-zero when the simulation, the
-model's comparison or a target fails, or when one of them cannot run. The
-tests are registered in ``dv/tests/suite.d/cpr.txt`` and
-``dv/tests/suite.d/cpr_coverage.txt``.
+model's comparison or a target fails, or when one of them cannot run. It
+also prints a result line for each of its checks, in the format given in the
+top-level test plan, section Known failures. The tests are registered in
+``dv/tests/suite.d/cpr.txt`` and ``dv/tests/suite.d/cpr_coverage.txt``.
+
+Known failures
+--------------
+
+The accuracy corners ``cpr_corner_200k_0``, ``cpr_corner_200k_plus5`` and
+``cpr_corner_200k_minus5`` run 30,000 cycles at a linewidth of 200 kHz,
+Es/N0 13.7 dB and level 24, from reset at 0, +5 and -5 MHz. They are the
+only top-level runs at these points with a frequency offset, and each
+allows acquisition up to two headers after the first valid one. While the
+frequency loop pulls in, the block acquires at the fourth header at +5 MHz
+and at the fifth at -5 MHz. Both are therefore listed in
+``dv/tests/known_failures.txt`` for their ``acquisition`` check alone. Their
+simulation, the model's comparison of every output beat, sideband and
+register access, and every other target must still pass.
+
+The runner reports these checks. A case reports only the checks that apply
+to it, and every check that cannot run because the simulation failed is
+reported as failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - ``simulation``
+     - The simulator exits non-zero (a failed assertion of a bound checker
+       or a fatal error of the testbench) or times out, or the
+       ``TB_RESULT`` line, and in the system bench the ``SYSTEM_RESULT``
+       line, is missing, repeated or reports errors
+   * - ``model``
+     - ``dv/scripts/cpr_check.py`` finds a mismatch with the model or cannot
+       compare
+   * - ``cover``
+     - Under coverage only, the cover points of the run are not counted
+   * - ``stream``
+     - ``m_sym_valid`` is not ``s_sym_valid`` of 64 cycles earlier, or an
+       invalid beat carries data or sideband
+   * - ``acquisition``
+     - In cases that allow a delayed acquisition, the block acquires more
+       headers after the first valid one than the case allows
+   * - ``marks``
+     - HEADER or HEADER_SLOT is missing, misplaced or stray
+   * - ``slips``
+     - Slip marks differ from the planned corrections
+   * - ``frames``
+     - A frame from acquisition on leaves with wrong hard decisions
+   * - ``acquired``
+     - ACQUIRED differs from the expected lock, or never rises on a header
+   * - ``frequency``
+     - A FREQUENCY read after the settling time is off the channel
+   * - ``registers``
+     - A counter or the final STATE differs, or nothing was read
+   * - ``system``
+     - A data frame through the codec is missing, wrong or late
+
+ACQUIRED that never rises fails ``acquired`` and not ``acquisition``, so
+that an excused late acquisition does not excuse a missing one.
+
+Planted runs
+~~~~~~~~~~~~
+
+``dv/scripts/planted_known_failure.py`` copies the tree into
+``build/planted_known_failure``, applies one deliberate test bug to the
+copy at a time and runs the copy's suite runner on a corner. The copy builds
+its own bench and runs without coverage. The script fails unless the runner
+prints the expected outcome, reason and summary line for every bug.
+``runner_known_failure_unit`` checks the judgement of ``dv/run_tests.py``
+on made-up run logs (crashes, time-outs, missing, repeated, unplanned and
+unparsable lines, other failed checks, excused checks that pass and
+malformed entries) and reads back the result lines of ``run_cpr.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug in the copy
+     - Test run
+     - Outcome
+   * - None
+     - ``cpr_corner_200k_plus5``
+     - KNOWN-FAIL, ``acquisition`` failed and the other eight checks passed
+   * - The model's frequency loop closes every 65 valid cycles instead of 64
+     - ``cpr_corner_200k_plus5``
+     - FAIL on ``model`` (29,804 mismatches)
+   * - The fixed-latency assertion of ``nyk_cpr_checker`` inverted
+     - ``cpr_corner_200k_plus5``
+     - FAIL on ``simulation`` and every check after it
+   * - The testbench's error count starting at 1
+     - ``cpr_corner_200k_plus5``
+     - FAIL on ``simulation`` (``TB_RESULT errors=1``)
+   * - A simulation time-out of 1 s in the case
+     - ``cpr_corner_200k_plus5``
+     - FAIL on ``simulation`` (time-out)
+   * - A runner time-out of 2 s
+     - ``cpr_corner_200k_plus5``
+     - FAIL (time-out)
+   * - A crash of the target checks
+     - ``cpr_corner_200k_plus5``
+     - FAIL, checks not reported and no closing line
+   * - ``cpr_corner_200k_0`` listed for ``acquisition``, which it passes
+     - ``cpr_corner_200k_0``
+     - FAIL, the excused check passed
+
+The suite runs the first row with the model, time-out, crash and
+excused-check rows (``runner_known_failure_planted``) and the assertion row
+on its own (``runner_known_failure_assertion``), because each changed
+bench needs a build of its own. The error-count row is run by hand with
+``python3 dv/scripts/planted_known_failure.py tb_result``.
 
 Coverage
 --------

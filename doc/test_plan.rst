@@ -193,6 +193,46 @@ per LIFT in ``build/top/z32`` or ``build/top/z256`` and rebuilding only when
 a source changes. A test passes only when the simulation and the trace
 checks both pass.
 
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails on the current design stays in the suite and is listed in
+``dv/tests/known_failures.txt``. Each entry is one line with the test's
+name, the checks it is excused from (separated by commas) and the reason.
+The excused checks are named as the test's runner names them, so a test can
+only be listed when its runner reports each check on a line of its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``CHECK-PLAN simulation model ...``
+     - The checks the run will report, printed before any result
+   * - ``CHECK <check> PASS``
+     - The check passed
+   * - ``CHECK <check> FAIL <detail>``
+     - The check failed or could not run, with its first failure
+   * - ``CHECK-END``
+     - Every check was reported and the run is complete
+
+``dv/run_tests.py`` counts a listed test as a known failure (``KNOWN-FAIL``)
+only when the run ended with exit code 1 before its time-out, every planned
+check was reported exactly once in this format with nothing after the
+closing line, and the checks that failed are exactly the excused ones. Any
+other outcome is a ``FAIL`` and counts in the summary line ``N passed, N
+failed``, which is printed as before with the number of known failures
+beside it. Note that an excused check that passes is a ``FAIL`` as well. We
+chose that over a separate outcome so that a mended design cannot leave its
+entry behind unnoticed. The entry must then be removed, or narrowed to the
+checks that still fail. A malformed or repeated entry fails its test, and
+an entry for a test that is not in the suite is printed before the summary.
+
+Tests that are not listed are judged by their exit code alone. At present
+only the carrier-phase runner (``dv/cpr/run_cpr.py``) prints the result
+lines. Its checks and the planted runs that show the scoping are described
+in the carrier-phase recovery test plan, section Known failures.
+
 Tests
 -----
 
