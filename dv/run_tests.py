@@ -148,6 +148,14 @@ def classify(code, timed_out, text, entry):
     return "KNOWN-FAIL", notes
 
 
+def stop(proc):
+    """Kill a test with its whole process group, so no simulator keeps running."""
+    try:
+        os.killpg(proc.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-k", "--match", default="", help="run tests whose name contains this")
@@ -190,48 +198,53 @@ def main():
                                 stderr=subprocess.STDOUT, start_new_session=True)
         return (test, proc, log, time.time())
 
-    while pending or running:
-        while pending and len(running) < args.jobs:
-            running.append(launch(pending.pop(0)))
-        time.sleep(0.2)
-        for item in list(running):
-            test, proc, log, start = item
-            code = proc.poll()
-            timed_out = False
-            if code is None and time.time() - start > args.timeout:
-                # The whole process group goes, so no simulator keeps running.
-                os.killpg(proc.pid, signal.SIGKILL)
-                code = proc.wait()
-                timed_out = True
-            if code is None:
-                continue
-            log.close()
-            running.remove(item)
-            name, _, entry = test
-            elapsed = time.time() - start
-            with open(os.path.join(log_dir, name + ".log"), errors="replace") as handle:
-                text = handle.read()
-            notes = []
-            if entry is not None:
-                status, notes = classify(code, timed_out, text, entry)
-            elif code == 0 and not timed_out:
-                status = "PASS"
-            else:
-                status = "FAIL"
-                if timed_out:
-                    notes = ["time-out"]
-            if status == "PASS":
-                passed += 1
-            elif status == "KNOWN-FAIL":
-                expected_fail += 1
-            else:
-                failed += 1
-            print(f"{status:10s} {name} ({elapsed:.1f} s)", flush=True)
-            for line in notes:
-                print("    " + line)
-            if status == "FAIL":
-                for line in text.splitlines()[-25:]:
+    try:
+        while pending or running:
+            while pending and len(running) < args.jobs:
+                running.append(launch(pending.pop(0)))
+            time.sleep(0.2)
+            for item in list(running):
+                test, proc, log, start = item
+                code = proc.poll()
+                timed_out = False
+                if code is None and time.time() - start > args.timeout:
+                    stop(proc)
+                    code = proc.wait()
+                    timed_out = True
+                if code is None:
+                    continue
+                log.close()
+                running.remove(item)
+                name, _, entry = test
+                elapsed = time.time() - start
+                with open(os.path.join(log_dir, name + ".log"), errors="replace") as handle:
+                    text = handle.read()
+                notes = []
+                if entry is not None:
+                    status, notes = classify(code, timed_out, text, entry)
+                elif code == 0 and not timed_out:
+                    status = "PASS"
+                else:
+                    status = "FAIL"
+                    if timed_out:
+                        notes = ["time-out"]
+                if status == "PASS":
+                    passed += 1
+                elif status == "KNOWN-FAIL":
+                    expected_fail += 1
+                else:
+                    failed += 1
+                print(f"{status:10s} {name} ({elapsed:.1f} s)", flush=True)
+                for line in notes:
                     print("    " + line)
+                if status == "FAIL":
+                    for line in text.splitlines()[-25:]:
+                        print("    " + line)
+    except KeyboardInterrupt:
+        # The tests run in sessions of their own, so an interrupt does not reach them.
+        for _, proc, _, _ in running:
+            stop(proc)
+        raise
 
     for name in stale:
         print(f"known failure listed for no test in the suite: {name}")
