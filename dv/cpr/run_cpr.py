@@ -277,7 +277,7 @@ def simulation_result(code, text, system):
     elif code != 0:
         problems.append(f"exit {code}")
     for tag in ("TB_RESULT", "SYSTEM_RESULT") if system else ("TB_RESULT",):
-        found = re.findall(rf"^{tag} errors=(\d+)", text, re.MULTILINE)
+        found = re.findall(rf"\b{tag} errors=(\d+)\b", text)
         if len(found) != 1:
             problems.append(f"{len(found)} {tag} lines")
         elif int(found[0]):
