@@ -134,6 +134,13 @@ def main():
     parser.add_argument("plants", nargs="+", choices=sorted(PLANTS))
     args = parser.parse_args()
 
+    # The planted runs lean on a real entry, so a mended corner needs a new listed test here.
+    with open(os.path.join(ROOT, "dv", "tests", "known_failures.txt")) as handle:
+        listed = [line.split()[:2] for line in handle if line.strip() and line[0] != "#"]
+    if [LISTED, "acquisition"] not in listed:
+        print(f"FAIL: {LISTED} is not listed for its acquisition check")
+        return 1
+
     folder = os.path.join(BUILD, "planted_known_failure", "_".join(args.plants))
     tree = os.path.join(folder, "tree")
     build = os.path.join(folder, "build")
