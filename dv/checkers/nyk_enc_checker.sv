@@ -319,8 +319,10 @@ module nyk_enc_checker #(
       framed && since_frame >= LINE_DELAY && since_frame < frame_period |->
       m_code_valid == (since_frame < LINE_DELAY + frame_beats));
 
+  // A reset may rise again before the first beat, which moves that beat on.
   a_first_frame :
-  assert property (@(posedge clk) $fell(rst) |-> ##3 !m_code_valid ##1 m_code_valid);
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      $fell(rst) |-> ##3 !m_code_valid ##1 m_code_valid);
 
   // COVER
   c_fill :
