@@ -78,7 +78,7 @@ def load_run(run_dir):
     run["lift"] = run["case"].get("lift", 32)
     rows = read_rows(os.path.join(run_dir, "segments.trc"))
     run["segments"] = {int(r[0]): int(r[1]) for r in rows if r[0].isdigit()}
-    run["first_cycle"] = [[int(v) for v in r[2:]] for r in rows if r[0] == "first"]
+    run["first_cycle"] = [[int(v) for v in r[1:]] for r in rows if r[0] == "first"]
     run["reset_length"] = {int(r[1]): int(r[2]) for r in rows if r[0] == "length"}
     run["reset_phase"] = {int(r[1]): r[3] for r in rows if r[0] == "length"}
     run["reset_edge"] = {int(r[1]): [int(v) for v in r[2:]] for r in rows if r[0] == "edge"}
@@ -507,6 +507,29 @@ def parse_line(rows, lift, shifts, report, segment, setting=None):
                        "end": start + count - 1, "shaped": shaped, "checked": not weight})
         k += count
     return frames
+
+
+def check_reset_gap(run, segment, report, summary):
+    """A segment that a further reset cuts within a few cycles.
+
+    The line must start with the first fill frame's alignment word 4 cycles
+    after the reset and run without a gap until the next reset, and nothing
+    can be delivered in so short a time.
+    """
+    base, last_global = segment_span(run, segment)
+    last = last_global - base
+    fill_align = ALIGN_WORD ^ ALIGN_MASK
+    expected = [(cycle, (fill_align >> (16 * (cycle - 4))) & 0xFFFF)
+                for cycle in range(4, min(last, 7) + 1)]
+    seen = [(int(r[1]), int(r[2], 16)) for r in run["mcode"][segment]]
+    if last > 7:
+        report.fail(f"seg {segment}: {last + 1} cycles between two resets, the gap check "
+                    "covers at most 8")
+    elif seen != expected:
+        report.fail(f"seg {segment}: line beats {seen} between two resets, expected {expected}")
+    if run["minfo"][segment]:
+        report.fail(f"seg {segment}: m_info beat between two resets")
+    summary["reset_gaps"] = summary.get("reset_gaps", 0) + 1
 
 
 def syndrome_weight(word, e, lift, shifts):
@@ -1092,6 +1115,9 @@ def main():
     expect = dict(run["case"].get("expect", {}))
     expect.setdefault("min_delivered", 1)
     for segment in sorted(run["segments"]):
+        if run["reset_phase"].get(segment) == "repeated":
+            check_reset_gap(run, segment, report, summary)
+            continue
         predicted, info_out, transactions = check_receive(run, segment, report, summary)
         line_frames = check_transmit(run, segment, report, summary, shifts,
                                      transactions.events) or []
@@ -1122,7 +1148,8 @@ def main():
 
     # COVER POINTS
     summary["slverr"] = sum(1 for rows in run["csr"].values() for r in rows if int(r[7]) == 2)
-    summary["first_cycle_ports"] = min((sum(f) for f in run["first_cycle"]), default=0)
+    summary["first_cycle_ports"] = min((sum(f[1:]) for f in run["first_cycle"]
+                                        if run["reset_phase"].get(f[0]) != "repeated"), default=0)
     summary["eight_iterations"] = summary.get("iterations", []).count(8)
 
     # SCENARIO EXPECTATIONS

@@ -888,6 +888,7 @@ module nyk_fec_tb #(
     int length;
     int address;
     int data;
+    bit bus_held;
     repeat (10) @(posedge clk);
     rst <= 1'b0;
     started <= 1'b1;
@@ -900,18 +901,27 @@ module nyk_fec_tb #(
       void'($sscanf(resets[k], "rst %d %d %s %h %h", at, length, phase, address, data));
       if (field_count(resets[k]) < 3) phase = "";
       while (global_cycle < at) @(posedge clk);
-      while (fw_busy) @(posedge clk);
+      while (fw_busy && !bus_held) @(posedge clk);
       // Claim the bus in this time step so that no firmware access starts with the reset.
       fw_busy = 1'b1;
-      if (phase == "") raise_reset();
+      if (phase == "" || phase == "repeated") raise_reset();
       else cut_access(phase, 12'(address), data);
       repeat (length - 1) @(posedge clk);
       // A one-cycle reset gets here before the segment number has moved.
       $fdisplay(fd_segment, "%0d %0d", (length > 1) ? segment : segment + 1, global_cycle + 2);
       $fdisplay(fd_segment, "length %0d %0d %s", (length > 1) ? segment : segment + 1, length,
                 (phase == "") ? "plain" : phase);
-      first_cycle_access();
+      // A repeated reset is followed by the next one within a few cycles, so
+      // it keeps the bus and makes no first-cycle access.
+      bus_held = phase == "repeated";
+      if (bus_held) begin
+        @(posedge clk);
+        rst <= 1'b0;
+      end else begin
+        first_cycle_access();
+      end
     end
+    if (bus_held) fail("a repeated reset is not followed by another reset");
   endtask
 
   // FIRST RESET CYCLE
