@@ -63,13 +63,15 @@ module nyk_cpr_window_checker #(
     else centre_valid <= {centre_valid[TREE-1:1], valid_line[CENTRE]};
   end
 
+  // known sits in the antecedent, where it is sampled, because the second
+  // simulator reads a disable condition after the edge's updates.
   a_window_sum :
-  assert property (@(posedge clk) disable iff (!known[TREE]) window_sum == $past(expect_sum, TREE))
+  assert property (@(posedge clk) known[TREE] |-> window_sum == $past(expect_sum, TREE))
   else
     $error("window sum %h, expected %h", $sampled(window_sum), $sampled($past(expect_sum, TREE)));
 
   a_window_valid :
-  assert property (@(posedge clk) disable iff (!known[TREE]) window_valid == centre_valid[TREE])
+  assert property (@(posedge clk) known[TREE] |-> window_valid == centre_valid[TREE])
   else $error("window valid is not the centre beat's valid");
 
 endmodule
