@@ -145,6 +145,13 @@ Directed and random tests
        cycle after each
      - Pipeline emptied, acquisition in every segment
      - Reset
+   * - ``cpr_reset_repeated``, ``cpr_second_reset_repeated``
+     - Eight pairs of resets in traffic, the second 1 to 8 cycles after the
+       first falls, each of 1 to 3 cycles, no access after them. The second
+       name runs it in the second simulator from an unknown start
+     - Every output cycle as the model gives it, no checker assertion
+       across either reset
+     - Reset
    * - ``cpr_freq_plus5``, ``cpr_freq_minus5_step``
      - +5 MHz and -5 MHz from reset, a 1 MHz step in traffic
      - Frequency settled within 20,000 cycles, every slip corrected

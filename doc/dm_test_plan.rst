@@ -157,6 +157,11 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
      - Resets of 1, 3 and 5 cycles in traffic, one inside a burst, each with
        an access in the first cycle after it
      - Exactness
+   * - dm_reset_repeated
+     - Eight pairs of resets while packets are in flight, the second 1 to 8
+       cycles after the first falls, each of 1 to 3 cycles, the compositions
+       written again after each pair
+     - Exactness, no checker assertion across either reset
    * - dm_framing
      - Early, missing and late ``tlast``, gaps inside a burst
      - Exactness

@@ -360,6 +360,10 @@ that the first beat is on the line 4 cycles after ``rst`` falls, that each
 later frame starts F(e) = 456 + 16e cycles after the one before, e being the
 rate on the earlier frame's first beat, and that ``m_code_valid`` is high for
 the first 8 + (28 + e)Z/16 cycles of a frame and low for the rest of F(e).
+Reset is held in the first cycle only. In simulation ``a_first_frame`` is
+disabled while ``rst`` is high, so a reset that comes again before the first
+beat times that beat from its own end (``top_reset_repeated``,
+``top_reset_repeated_gaps``).
 
 Output
 ~~~~~~

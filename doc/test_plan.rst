@@ -49,7 +49,10 @@ Each run writes its traces to its own folder under ``build/top``: every
 ``s_info`` beat, the CSR transactions and the peer's frames. Cycle numbers
 start at zero in the first cycle after ``rst`` falls and restart at every
 reset, so each reset starts a new trace segment and a segment is checked on
-its own.
+its own. A case can mark a reset as ``repeated`` when the next reset follows
+within 8 cycles of its end. That reset makes no first-cycle access, and its
+short segment is checked only for the start of the line and an idle
+``m_info``.
 
 Checks in the simulation:
 
@@ -75,6 +78,9 @@ Checks in the simulation:
   three frame periods, when an AXI4-Lite access is not answered within 256
   cycles, and when ``m_info`` stays idle longer than the scenario allows
   while the peer still sends.
+* Every checker property that spans cycles is disabled by a reset in any of
+  its cycles, so a reset that comes again within a few cycles ends the
+  attempts begun after the first one.
 
 Checks on the traces (``dv/scripts/check_top.py``):
 
@@ -388,6 +394,19 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
        reset while it hunts
      - The rates return to 8 and delivery resumes
      - CR-11
+   * - ``top_reset_repeated``
+     - A 2-cycle reset in mid-traffic, low for 2 cycles, then a 1-cycle
+       reset with a transfer on every input port in the first cycle after it
+     - No line beat before the second reset, the first frame 4 cycles after
+       it, the checks of ``top_reset`` after it
+     - 
+   * - ``top_reset_repeated_gaps``
+     - Eight such pairs of resets, the second 1 to 8 cycles after the first
+       falls, each of 1 to 3 cycles
+     - Between the resets, the line's first beats from cycle 4 on carry the
+       complemented alignment word and nothing leaves on ``m_info``.
+       Delivery resumes after every pair
+     - 
    * - ``fw_reset_axi``
      - Resets that cut an AXI4-Lite access at every phase (read address
        taken, read response due or held, write address only, write data
