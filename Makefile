@@ -19,7 +19,7 @@ DM_BUILDS  := $(DM_LIST) $(DM_LIST_Z32)
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy accuracy-dm accuracy-cpr-search synth synth-cpr synth-dm pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy accuracy-est-frames accuracy-dm accuracy-cpr-search synth synth-cpr synth-dm pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
 
 all: lint elab test
 
@@ -128,6 +128,10 @@ accuracy:
 	  $(PYTHON) model/est_accuracy.py --shaped $$w --rate $$e --frames 100 || exit 1; done; done
 	$(PYTHON) model/cpr_accuracy.py
 	$(MAKE) accuracy-dm
+
+accuracy-est-frames:
+	mkdir -p $(BUILD_DIR)
+	$(PYTHON) model/est_frames.py --jobs 3 --output $(BUILD_DIR)/est_frames.txt
 
 accuracy-dm:
 	mkdir -p $(BUILD_DIR)
