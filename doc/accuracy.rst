@@ -128,6 +128,358 @@ interpolated linearly in log FER between the highest point above the target
 and the next point at or below it (a point without errors counts as half an
 error). The full run takes about 10 minutes of CPU on two cores.
 
+Estimator from one frame
+------------------------
+
+The estimate of every single frame must be within 0.3 dB of the true Es/N0
+over 6 to 16 dB, with a demapper scale of 0.7 to 1.4. The grid run of
+``make accuracy`` scores 200 frames at each of 55 points (the estimator note,
+section Accuracy). None of its 11,000 frames was beyond 0.3 dB, but a point
+with no miss in 200 frames still allows a rate of up to 1.5e-2 (3/200), so
+that run gives the bias and the rms and cannot bound the rate of single
+frames beyond 0.3 dB.
+
+We therefore ran the same model on 20,000 frames at each of 32 points with
+``make accuracy-est-frames`` (``model/est_frames.py``). The points are the
+edges of the range (6 and 16 dB at all five scales, and scales 0.7 and 1.4
+at every Es/N0 between), the three inner points that came nearest 0.3 dB in
+the grid run (7, 8 and 15 dB at scale 1.2) and 11 dB at scale 1.0 in the
+middle of the range. Each point is one run of data frames at rate 2/3
+(e = 8) from reset, and its first 64 frames are not scored. The error is
+taken against the channel's Es/N0, and the spread is its standard
+deviation. The 95% upper bound is the one-sided Clopper-Pearson bound on
+the rate, 3/n for a point without a miss. A point that could not be
+computed, or whose frames gave no estimate, fails the run, and a skipped
+window would count as a miss (none occurred).
+
+.. list-table:: One-frame error at e = 8 after 64 settling frames, 20,000 frames a point
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - Scale
+     - Frames
+     - Beyond 0.3 dB
+     - Rate
+     - 95% upper bound
+     - Worst error (dB)
+     - Mean (dB)
+     - Spread (dB)
+   * - 6
+     - 0.70
+     - 20,000
+     - 1
+     - 5.0e-5
+     - 2.4e-4
+     - 0.305
+     - -0.019
+     - 0.071
+   * - 6
+     - 0.85
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.297
+     - 0.001
+     - 0.071
+   * - 6
+     - 1.00
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.297
+     - 0.038
+     - 0.068
+   * - 6
+     - 1.20
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.270
+     - -0.009
+     - 0.070
+   * - 6
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.285
+     - -0.004
+     - 0.069
+   * - 7
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.297
+     - -0.021
+     - 0.065
+   * - 7
+     - 1.20
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.262
+     - 0.033
+     - 0.063
+   * - 7
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.285
+     - -0.007
+     - 0.065
+   * - 8
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.258
+     - -0.001
+     - 0.062
+   * - 8
+     - 1.20
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.246
+     - 0.009
+     - 0.062
+   * - 8
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.262
+     - -0.000
+     - 0.064
+   * - 9
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.234
+     - -0.018
+     - 0.053
+   * - 9
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.254
+     - -0.025
+     - 0.059
+   * - 10
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.211
+     - -0.008
+     - 0.046
+   * - 10
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.250
+     - -0.003
+     - 0.056
+   * - 11
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.160
+     - 0.005
+     - 0.041
+   * - 11
+     - 1.00
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.195
+     - -0.006
+     - 0.046
+   * - 11
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.262
+     - 0.001
+     - 0.056
+   * - 12
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.184
+     - -0.004
+     - 0.039
+   * - 12
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.227
+     - -0.001
+     - 0.056
+   * - 13
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.160
+     - -0.004
+     - 0.038
+   * - 13
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.258
+     - 0.003
+     - 0.059
+   * - 14
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.176
+     - -0.000
+     - 0.037
+   * - 14
+     - 1.40
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.281
+     - 0.008
+     - 0.066
+   * - 15
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.164
+     - 0.002
+     - 0.039
+   * - 15
+     - 1.20
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.266
+     - 0.011
+     - 0.065
+   * - 15
+     - 1.40
+     - 20,000
+     - 2
+     - 1.0e-4
+     - 3.2e-4
+     - 0.363
+     - 0.016
+     - 0.077
+   * - 16
+     - 0.70
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.176
+     - 0.001
+     - 0.045
+   * - 16
+     - 0.85
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.230
+     - 0.004
+     - 0.056
+   * - 16
+     - 1.00
+     - 20,000
+     - 0
+     - 0
+     - 1.5e-4
+     - 0.266
+     - 0.011
+     - 0.069
+   * - 16
+     - 1.20
+     - 20,000
+     - 7
+     - 3.5e-4
+     - 6.6e-4
+     - 0.340
+     - 0.023
+     - 0.082
+   * - 16
+     - 1.40
+     - 20,000
+     - 68
+     - 3.4e-3
+     - 4.2e-3
+     - 0.445
+     - 0.017
+     - 0.100
+
+The one-frame target is missed at four points, all on the edge of the
+range: 16 dB at scales 1.4 and 1.2, 15 dB at scale 1.4 and 6 dB at scale
+0.7. The worst is 16 dB at scale 1.4, with 68 frames of 20,000 beyond
+0.3 dB (3.4e-3, at most 4.2e-3 at 95%) and a worst error of 0.445 dB.
+
+No frame at the other 28 points was beyond 0.3 dB, which bounds their rate
+to 1.5e-4 at 95%. The mean error stays within 0.04 dB at every point, so the
+misses come from the spread of single frames. The spread is largest where
+the amplitude LLRs clip most, with 0.077, 0.082 and 0.100 dB at 15 dB and
+scale 1.4, 16 dB and scale 1.2 and 16 dB and scale 1.4, against 0.04 to
+0.07 dB elsewhere.
+
+The frames of a point are consecutive and share the slowly moving scale
+tracker, so they are not quite independent, and the bounds, which assume
+independent frames, are somewhat optimistic. The run takes about 45 minutes
+of CPU and 26 minutes on three cores.
+
+The run calls the scoring loop of ``model/est_accuracy.py``, which passes
+each frame's histogram to ``nyk.estimator.Estimator``. The unit testbench
+(``dv/unit/est/prep.py``) and the top-level checker
+(``dv/scripts/est_check.py``) compare the RTL's estimates bit for bit with
+the same class. We checked this by following the calls and by running
+``estimator_beats_and_arrays_agree`` (the histogram from LLR arrays, which
+the accuracy runs use, equals the one from port beats, which the benches
+use) and the unit cases ``est_steady_16db`` and ``est_scale_high`` (every
+estimate of the RTL equal to the model's). All three passed.
+
 Estimator in shaped mode
 ------------------------
 

@@ -360,8 +360,9 @@ Default thresholds
 The reset values of THRESHOLD[e] should follow the decoder's FER 1e-2 points
 (10.94 dB at e = 8, 12.17 dB at e = 2 and 13.00 dB at e = 0, from the
 decoder accuracy note), interpolated linearly in code rate 24/(28 + e), plus
-a margin of 0.5 dB. The margin covers the 0.3 dB estimator bound and about
-0.2 dB for the frame error rate to fall well below 1e-2.
+a margin of 0.5 dB. The margin covers the 0.3 dB estimator target, which no
+frame of the runs below exceeded from 7 to 14 dB, and about 0.2 dB for the
+frame error rate to fall well below 1e-2.
 
 .. list-table::
    :header-rows: 1
@@ -476,11 +477,51 @@ LLRs. Each point starts from reset, and its first 64 frames are not scored.
      - 0.09
      - 0.24
 
-None of the 11,000 frames was beyond 0.3 dB. The error is mostly the noise
-of the frame's own mean. At 16 dB and scale 1.4, 96% of the amplitude LLRs
-clip, and the mean then fixes Es/N0 to only about 0.09 dB rms even with the
-scale known, so single frames beyond 0.3 dB remain possible there at a rate
-of the order of 1e-3.
+None of the 11,000 frames of this run was beyond 0.3 dB. With 200 frames a
+point it shows the bias and the rms, but it cannot bound the rate of single
+frames beyond 0.3 dB below 1.5e-2 (3/200) at any point.
+
+The one-frame target is missed at the top of the range with a high
+demapper scale, and barely at 6 dB with scale 0.7. A run of the same model
+with 20,000 frames at each of 32 points on the edges of the range
+(``make accuracy-est-frames``, the decoder accuracy note, section Estimator
+from one frame) found these frames beyond 0.3 dB:
+
+.. list-table:: Points with frames beyond 0.3 dB, 20,000 frames each
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - Scale
+     - Beyond 0.3 dB
+     - Rate
+     - Worst error (dB)
+   * - 16
+     - 1.4
+     - 68
+     - 3.4e-3
+     - 0.445
+   * - 16
+     - 1.2
+     - 7
+     - 3.5e-4
+     - 0.340
+   * - 15
+     - 1.4
+     - 2
+     - 1.0e-4
+     - 0.363
+   * - 6
+     - 0.7
+     - 1
+     - 5.0e-5
+     - 0.305
+
+No frame at the other 28 points was beyond 0.3 dB. The error is mostly the
+noise of the frame's own mean, and the mean error is within 0.04 dB at
+every point. At 16 dB and scale 1.4, 96% of the amplitude LLRs clip, and the
+mean then fixes Es/N0 to only about 0.09 dB rms even with the scale known.
+The measured spread there is 0.10 dB, which puts a few frames in 1,000
+beyond 0.3 dB.
 
 Settling was measured with ``python3 model/est_accuracy.py --settling``
 (60 runs from reset at each corner). After 16 frames at least 93% of
