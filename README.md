@@ -273,6 +273,7 @@ alongside (several proofs at a time). Other targets:
 | `make mutants` | the mutants of the units whose own tests pass |
 | `make model` | the Murphi protocol models (outside CI, needs the Debian package rumur) |
 | `make accuracy` | decoder, estimator (standard and shaped), carrier-phase recovery and shaping-gain runs of the models (outside CI, about an hour) |
+| `make accuracy-est-frames` | the estimator model on 20,000 single frames at each of 32 points on the edges of the range, with the rate beyond 0.3 dB (outside CI, about 45 CPU minutes on three cores) |
 | `make accuracy-dm` | the shaping gain of the distribution matcher alone (outside CI, about 4 to 9 minutes) |
 | `make accuracy-cpr-search` | the carrier-phase recovery's per-polarization and joint phase searches compared in the floating-point model (outside CI, about 10 minutes) |
 | `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
@@ -311,7 +312,7 @@ of one `make test`.
 | Fixed-point decoder penalty at FER 1e-2, 2/3 | at most 0.2 dB | 0.04 dB | `make accuracy` |
 | Fixed-point decoder penalty at FER 1e-2, 4/5 | at most 0.2 dB | 0.02 dB | `make accuracy` |
 | Fixed-point decoder penalty at FER 1e-2, 6/7 | at most 0.2 dB | 0.00 dB (curve shallow, about 0.1 dB uncertain) | `make accuracy` |
-| Estimator error from one frame, 6 to 16 dB, scale 0.7 to 1.4, after 64 settling frames | within 0.3 dB | worst 0.25 dB over 11,000 frames | `make accuracy` |
+| Estimator error from one frame, 6 to 16 dB, scale 0.7 to 1.4, after 64 settling frames | within 0.3 dB | missed (known issues): 78 of 640,000 frames beyond 0.3 dB at 32 points on the edges of the range, at worst 68 of 20,000 (3.4e-3) at 16 dB and scale 1.4, with 0.445 dB; the 200-frame grid (11,000 frames) has none beyond 0.25 dB but cannot bound a per-frame rate | `make accuracy-est-frames`, `make accuracy` (grid) |
 | Idle-source estimate at Z = 256, 7 to 14 dB, scale 0.7 to 1.4 | within 0.3 dB | worst 0.18 dB over 183 frames | `make test` (`top_idle_*_z256`) |
 | Estimator, recommender and our REQUEST at the top level | bit-exact with the model | 3,894 estimates, 5,829 ESTIMATE reads and 4,643 REQUEST fields over 65 top-level runs, no mismatch | `make test` (every `top_`, `fw_` and `release_` test) |
 | Our transmitter's rate decisions | the target in force 4 cycles before each frame, a peer request within 16 cycles | 4,144 decisions exact, 111 inside a change's bounds (either target allowed), none wrong | `make test` (every top-level test) |
@@ -331,6 +332,7 @@ of one `make test`.
 | Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.1% of lines (540 of 545), 99.4% of branches (847 of 852), shaped line order included, no exclusion, every cover point and checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Proofs | every property proved | 12 proofs, all unbounded (k-induction or PDR) at LIFT = 32: buffer ownership, release order, release time and spacing, decoder scoreboard, write lanes and the last 7 cycles of the drain, the check engine's flag at all nine rates, line frame period, output sideband, register response, reset rules and counters | `make formal` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
+| Known failures excused only for the checks they list | any other failure of a listed test fails the suite | with deliberate test bugs in a copy of the tree (a model mismatch, an inverted assertion, a simulation and a runner time-out, a crash, an excused check that passes) the listed corner fails the suite each time, and without them it stays a known failure for its acquisition check | `make test` (`runner_known_failure_unit`, `runner_known_failure_planted`, `runner_known_failure_assertion`) |
 
 Release latency at each rate, target and measurement (`make test`):
 
@@ -379,6 +381,7 @@ whole once, which also times the paths between its units.
 | Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
 | Late close below full size | At Z below 256 a locked frame closes only when the next burst's header arrives, several hundred cycles after its stamp, so frames can be stopped at R - 200 after about six iterations, and with EARLY_STOP off every frame is. The specification allows it and the rate tests that need eight iterations run at Z = 256. |
 | Last frame before the line stops | A frame closes only once the position of the next header has been tested, so the last frame before the line goes quiet is delivered only when the line resumes (or at full size, when 128 more beats have arrived). At Z = 256 the line is valid in every cycle by the specification. |
+| Estimator accuracy from one frame | Single estimates beyond 0.3 dB occur at the edges of the range. Of 20,000 frames a point there were 68 at 16 dB and scale 1.4 (3.4e-3, worst 0.445 dB), 7 at 16 dB and 1.2 (3.5e-4, 0.340 dB), 2 at 15 dB and 1.4 (1.0e-4, 0.363 dB) and 1 at 6 dB and 0.7 (5e-5, 0.305 dB) (`make accuracy-est-frames`, `doc/accuracy.rst`). With a high demapper scale at the top of the range most amplitude LLRs clip, so one frame fixes Es/N0 only to about 0.1 dB rms, while the mean error stays within 0.04 dB. The estimator is unchanged. |
 | Estimator accuracy in shaped mode | With SHAPE_OFFSET set for the composition the estimate still misses the 0.3 dB target at W = 28, 37 and 46 of 128 (worst single frame 0.60 to 2.26 dB, `make accuracy`, `doc/accuracy.rst`). The offset does not count the header and extension columns sent on the uniform grid, a shaped signal at 16 dB lies above the correction table, and below 9 dB the estimate reads high. |
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
@@ -401,6 +404,6 @@ whole once, which also times the paths between its units.
 | Carrier-phase recovery: rotator rings | The rotator's delay and lookahead hold their symbols in rings written in place, and its layout closes hold within the flow's own limit. The rings still take a hold buffer for most bits, because the loop through each bit's multiplexer is shorter than the clock uncertainty, and add a multiplexer and an inverter a bit and the read trees. The rotator's layout has 26,095 cells and 3,467 um2, against 22,308 cells and 3,034 um2 with the shift lines and the larger hold repair (`doc/layout.rst`). |
 | Carrier-phase recovery: paths between units | Each unit is laid out against the port budgets alone, and no check adds the two halves of the paths between its units. These paths are timed only in the layout of the whole block, which passes. |
 | Carrier-phase recovery: synthesis margin | The block misses 600 MHz by 2 ps in the layout estimate of `make synth-cpr`, on the frequency loop of `nyk_cpr_phase` (a 22-bit add and its clamp), which meets by 6.9 ps in its own unit but is timed again with the longer wires of the larger die. The layout of the whole block meets on the same path with 77.3 ps to spare. The synthesis trades any time to spare for area, so its estimate stays within a few picoseconds of zero. Of the paths from tables into multipliers, the oscillator's from its sine table is the worst with ideal clocks before repair (-138 ps), and the rotator's and the phase search's are now split over two stages. |
-| Carrier-phase recovery: acquisition during pull-in | With +-5 MHz from reset at 13.7 dB and 200 kHz the first candidate comes only at the fourth or fifth header, while the frequency loop pulls in, so `cpr_corner_200k_plus5` and `cpr_corner_200k_minus5` fail their acquisition check (allowed: two headers) and are listed as known failures. Their output is bit-exact with the model. At 17 dB the same offsets acquire at the first or second header (`cpr_freq_plus5`, `cpr_freq_minus5_step`). |
+| Carrier-phase recovery: acquisition during pull-in | With +-5 MHz from reset at 13.7 dB and 200 kHz the first candidate comes only at the fourth or fifth header, while the frequency loop pulls in, so `cpr_corner_200k_plus5` and `cpr_corner_200k_minus5` fail their acquisition check (allowed: two headers) and are listed as known failures for that check alone. Their simulation, the model comparison of every output beat, sideband and register access, and every other target check must pass, or the suite fails (`make test`). At 17 dB the same offsets acquire at the first or second header (`cpr_freq_plus5`, `cpr_freq_minus5_step`). |
 | Carrier-phase recovery: register block | `nyk_cpr_csr` repeats the AXI4-Lite handshake logic of the codec's `nyk_csr` instead of sharing one module with it. The codec's register block was left as released, because its proofs and mutant rows point at its lines. The block's testbench likewise repeats parts of the codec's. |
 | Carrier-phase recovery: mutant M49 | Waived: its extra loop pass writes past the end of an array, which the simulators drop, and neither equivalence frontend here finished a proof of it (`dv/mutants/known_survivors.txt`). |
