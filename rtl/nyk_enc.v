@@ -11,6 +11,7 @@ module nyk_enc #(
     input  wire                   s_info_tvalid,
     output wire                   s_info_tready,
     input  wire                   s_info_tlast,
+    input  wire                   s_info_tuser,
     // Line output
     output wire [`NYK_LINE_W-1:0] m_code_data,
     output wire                   m_code_valid,
@@ -111,6 +112,7 @@ module nyk_enc #(
       .s_info_tvalid   (s_info_tvalid),
       .s_info_tready   (s_info_tready),
       .s_info_tlast    (s_info_tlast),
+      .s_info_tuser    (s_info_tuser),
       .slot_free       (slot_state_reg[fill_slot] == SLOT_FREE),
       .fill_slot       (fill_slot),
       .complete        (complete),

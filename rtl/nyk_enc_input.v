@@ -1,4 +1,4 @@
-// Information input: AXI4-Stream framing on tlast and writes into the double buffer.
+// Information input: framing on tlast and the start mark, and writes into the double buffer.
 `include "nyk_defs.vh"
 
 module nyk_enc_input #(
@@ -10,6 +10,7 @@ module nyk_enc_input #(
     input  wire                                                 s_info_tvalid,
     output wire                                                 s_info_tready,
     input  wire                                                 s_info_tlast,
+    input  wire                                                 s_info_tuser,
     // Double buffer
     input  wire                                                 slot_free,
     output reg                                                  fill_slot,
@@ -37,14 +38,20 @@ module nyk_enc_input #(
   reg  [     WORD_W-1:0] word_reg;
 
   wire                   accept = s_info_tvalid && s_info_tready;
-  wire                   last_beat = (beat_reg == LAST_BEAT);
+  wire                   keep = !discard_reg || s_info_tuser;
+  wire                   frame_cut = s_info_tuser && !discard_reg && (beat_reg != {BEAT_W{1'b0}});
+  wire [     BEAT_W-1:0] beat_index = s_info_tuser ? {BEAT_W{1'b0}} : beat_reg;
+  wire                   last_beat = !s_info_tuser && (beat_reg == LAST_BEAT);
   wire                   word_end;
-  wire [INFO_ADDR_W-1:0] word_index = beat_reg[BEAT_W-1:WORD_BEAT_W];
+  wire [INFO_ADDR_W-1:0] word_index = beat_index[BEAT_W-1:WORD_BEAT_W];
   wire [INFO_ADDR_W-1:0] slot_base = fill_slot ? INFO_WORDS[INFO_ADDR_W-1:0] : {INFO_ADDR_W{1'b0}};
 
   assign s_info_tready = !rst && slot_free;
 
   // FRAMING
+  // A start-marked beat is beat 0 of a new frame and also ends a discard. The
+  // frame it cuts counts one framing error, unless the beat already counts one
+  // for an early tlast.
   always @(posedge clk) begin
     if (rst) begin
       beat_reg         <= {BEAT_W{1'b0}};
@@ -57,7 +64,7 @@ module nyk_enc_input #(
       complete         <= 1'b0;
       ev_framing_error <= 1'b0;
       if (accept) begin
-        if (discard_reg) begin
+        if (!keep) begin
           if (s_info_tlast) discard_reg <= 1'b0;
         end else if (last_beat) begin
           beat_reg <= {BEAT_W{1'b0}};
@@ -71,9 +78,12 @@ module nyk_enc_input #(
           end
         end else if (s_info_tlast) begin
           beat_reg         <= {BEAT_W{1'b0}};
+          discard_reg      <= 1'b0;
           ev_framing_error <= 1'b1;
         end else begin
-          beat_reg <= beat_reg + 1'b1;
+          beat_reg         <= s_info_tuser ? {{(BEAT_W - 1) {1'b0}}, 1'b1} : beat_reg + 1'b1;
+          discard_reg      <= 1'b0;
+          ev_framing_error <= frame_cut;
         end
       end
     end
@@ -84,14 +94,14 @@ module nyk_enc_input #(
   // written from word_reg one cycle later.
   generate
     if (BEATS_PER_WORD > 1) begin : g_assemble
-      assign word_end = &beat_reg[WORD_BEAT_W-1:0];
+      assign word_end = &beat_index[WORD_BEAT_W-1:0];
       always @(posedge clk) begin
-        if (accept && !discard_reg) word_reg <= {s_info_tdata, word_reg[WORD_W-1:`NYK_INFO_W]};
+        if (accept && keep) word_reg <= {s_info_tdata, word_reg[WORD_W-1:`NYK_INFO_W]};
       end
     end else begin : g_direct
       assign word_end = 1'b1;
       always @(posedge clk) begin
-        if (accept && !discard_reg) word_reg <= s_info_tdata;
+        if (accept && keep) word_reg <= s_info_tdata;
       end
     end
   endgenerate
@@ -101,7 +111,7 @@ module nyk_enc_input #(
       info_wr_enable <= 1'b0;
       info_wr_addr   <= {INFO_ADDR_W{1'b0}};
     end else begin
-      info_wr_enable <= accept && !discard_reg && word_end;
+      info_wr_enable <= accept && keep && word_end;
       info_wr_addr   <= slot_base + word_index;
     end
   end

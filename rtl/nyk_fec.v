@@ -12,6 +12,7 @@ module nyk_fec #(
     input wire s_info_tvalid,
     output wire s_info_tready,
     input wire s_info_tlast,
+    input wire s_info_tuser,
 
     // LINE OUTPUT
     output wire [`NYK_LINE_W-1:0] m_code_data,
@@ -176,6 +177,7 @@ module nyk_fec #(
       .s_info_tvalid(s_info_tvalid),
       .s_info_tready(s_info_tready),
       .s_info_tlast(s_info_tlast),
+      .s_info_tuser(s_info_tuser),
       .m_code_data(m_code_data),
       .m_code_valid(m_code_valid),
       .cfg_forced(cfg_forced),

@@ -10,6 +10,7 @@ module nyk_enc_checker #(
     input wire                   s_info_tvalid,
     input wire                   s_info_tready,
     input wire                   s_info_tlast,
+    input wire                   s_info_tuser,
     input wire                   m_code_valid,
     input wire                   ev_frame_sent,
     input wire                   ev_fill_sent,
@@ -84,6 +85,8 @@ module nyk_enc_checker #(
       s_info_tdata
   ) && $stable(
       s_info_tlast
+  ) && $stable(
+      s_info_tuser
   ));
 
   // LINE
@@ -335,6 +338,8 @@ module nyk_enc_checker #(
   cover property (@(posedge clk) frame_started && last_pending && last_countdown == 2'd0);
   c_backpressure :
   cover property (@(posedge clk) s_info_tvalid && !s_info_tready && !rst);
+  c_start_mark :
+  cover property (@(posedge clk) s_info_tvalid && s_info_tready && s_info_tuser);
 
 endmodule
 
@@ -347,6 +352,7 @@ bind nyk_enc nyk_enc_checker #(
     .s_info_tvalid       (s_info_tvalid),
     .s_info_tready       (s_info_tready),
     .s_info_tlast        (s_info_tlast),
+    .s_info_tuser        (s_info_tuser),
     .m_code_valid        (m_code_valid),
     .ev_frame_sent       (ev_frame_sent),
     .ev_fill_sent        (ev_fill_sent),
