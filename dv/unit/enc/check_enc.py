@@ -35,7 +35,7 @@ class Trace:
                     tx_rate=int(f[8]), tx_next=int(f[9]), tx_pending=int(f[10]),
                     ev_sent=int(f[11]), ev_fill=int(f[12]), ev_error=int(f[13]),
                     forced=int(f[14]), forced_rate=int(f[15]), peer=int(f[16]),
-                    our_request=int(f[17])))
+                    our_request=int(f[17]), tuser=int(f[18]) if len(f) > 18 else 0))
 
     def segments(self):
         """Yield row lists between resets, starting at the first cycle after rst falls."""
@@ -58,6 +58,7 @@ class Checker:
         self.table = nyk.code.CodeTable(lift)
         self.errors = []
         self.stats = dict(data=0, fill=0, framing_errors=0, rate_changes=0, segments=0)
+        self.marks = dict(marks=0, cuts=0, mid_word_cuts=0, discard_ends=0, with_tlast=0)
 
     def error(self, text):
         if len(self.errors) < 30:
@@ -66,15 +67,34 @@ class Checker:
 
     # INPUT FRAMING
     def info_frames(self, rows):
-        """Apply the tlast rules to the accepted beats; return complete frames and error count."""
+        """Apply the tlast and start-mark rules to the accepted beats.
+
+        Returns the complete frames and the cycles of the beats that count a
+        framing error.
+        """
         beats_per_frame = 24 * self.lift // 64
+        beats_per_word = max(self.lift, 64) // 64
         frames = []
-        errors = 0
+        error_beats = []
         beats = []
         discarding = False
         for row in rows:
             if not (row["tvalid"] and row["tready"]):
                 continue
+            error = False
+            if row["tuser"]:
+                self.marks["marks"] += 1
+                if discarding:
+                    self.marks["discard_ends"] += 1
+                    discarding = False
+                elif beats:
+                    self.marks["cuts"] += 1
+                    if len(beats) % beats_per_word:
+                        self.marks["mid_word_cuts"] += 1
+                    error = True
+                if row["tlast"]:
+                    self.marks["with_tlast"] += 1
+                beats = []
             if discarding:
                 if row["tlast"]:
                     discarding = False
@@ -86,13 +106,15 @@ class Checker:
                                     dtype=np.uint8)
                     frames.append((row["cycle"], bits))
                 else:
-                    errors += 1
+                    error = True
                     discarding = True
                 beats = []
             elif row["tlast"]:
-                errors += 1
+                error = True
                 beats = []
-        return frames, errors
+            if error:
+                error_beats.append(row["cycle"])
+        return frames, error_beats
 
     # LINE FRAMES
     def line_frames(self, rows):
@@ -191,7 +213,8 @@ class Checker:
         for row in rows:
             if row["tready"] and row["rst"]:
                 self.error(f"tready high in reset at {row['cycle']}")
-        infos, framing_errors = self.info_frames(rows)
+        infos, error_beats = self.info_frames(rows)
+        framing_errors = len(error_beats)
         frames = self.line_frames(rows)
         events = [row["cycle"] for row in rows if row["ev_sent"] or row["ev_fill"]]
         if len(frames) == 0 or not events:
@@ -210,6 +233,13 @@ class Checker:
         seen_errors = sum(row["ev_error"] for row in rows)
         if seen_errors != framing_errors:
             self.error(f"framing errors: counted {seen_errors}, expected {framing_errors}")
+        # Each error pulse follows the beat that counts it by one cycle
+        error_cycles = [row["cycle"] for row in rows if row["ev_error"]]
+        expected_cycles = [cycle + ERROR_DELAY for cycle in error_beats]
+        for seen, expected in zip(error_cycles, expected_cycles):
+            if seen != expected:
+                self.error(f"framing error pulse at {seen}, expected at {expected}")
+                break
         self.stats["framing_errors"] += framing_errors
 
         # An information frame can open a frame whose first line beat comes
@@ -269,6 +299,7 @@ class Checker:
 
 
 READY_DELAY = 200
+ERROR_DELAY = 1
 FIRST_FILL_BEAT = 0x07C03FF0007C0000
 ENCODE_SPACING = 193
 
@@ -289,8 +320,12 @@ def main():
     for rows in trace.segments():
         checker.run_segment(rows)
     print("stats", checker.stats)
+    print("start marks", checker.marks)
     if checker.stats["data"] < 10 or checker.stats["fill"] < 3:
         checker.error("too few frames of each kind to mean anything")
+    cases = ["cuts", "discard_ends", "with_tlast"] + (["mid_word_cuts"] if args.lift > 64 else [])
+    if any(checker.marks[case] < 2 for case in cases):
+        checker.error(f"start-mark cases not reached twice each: {checker.marks}")
     if checker.errors:
         print(f"FAIL {len(checker.errors)} errors")
         return 1

@@ -15,6 +15,7 @@ module tb_enc;
   reg         s_info_tvalid = 1'b0;
   wire        s_info_tready;
   reg         s_info_tlast = 1'b0;
+  reg         s_info_tuser = 1'b0;
   wire [15:0] m_code_data;
   wire        m_code_valid;
   reg         cfg_forced = 1'b0;
@@ -37,6 +38,7 @@ module tb_enc;
       .s_info_tvalid   (s_info_tvalid),
       .s_info_tready   (s_info_tready),
       .s_info_tlast    (s_info_tlast),
+      .s_info_tuser    (s_info_tuser),
       .m_code_data     (m_code_data),
       .m_code_valid    (m_code_valid),
       .cfg_forced      (cfg_forced),
@@ -67,16 +69,22 @@ module tb_enc;
   integer burst_end;
   integer burst_delta;
   reg     burst_armed;
+  reg     marking;  // start marks from cycle 17000 to the end of phase 2
+  reg     start_mark;
+  integer cut_odds;  // one restart in this many beats
 
   function automatic [63:0] random_word();
     random_word = {$urandom(), $urandom()};
   endfunction
 
   // Frame length: usually right, sometimes short (early tlast) or long (missing tlast).
+  // A marking source sends more single-beat and long frames.
   function automatic integer pick_length();
     integer pick;
     pick = $urandom_range(0, 99);
-    if (phase == 2 && pick < 15) pick_length = $urandom_range(1, BEATS - 1);
+    if (marking && pick < 15) pick_length = 1;
+    else if (marking && pick < 45) pick_length = BEATS + $urandom_range(1, 20);
+    else if (phase == 2 && pick < 15) pick_length = $urandom_range(1, BEATS - 1);
     else if (phase == 2 && pick < 25) pick_length = BEATS + $urandom_range(1, 20);
     else pick_length = BEATS;
   endfunction
@@ -92,6 +100,7 @@ module tb_enc;
     burst_armed = 1'b0;
     beat = 0;
     phase = 0;
+    marking = 1'b0;
     valid_percent = 100;
     frame_length = BEATS;
   end
@@ -105,6 +114,7 @@ module tb_enc;
     if (cycle == 14000) phase <= 2;
     if (cycle == 26000) phase <= 3;
     if (cycle == 30000) phase <= 4;
+    marking = (phase == 2 && cycle >= 17000);
     case (phase)
       0: valid_percent = 100;
       1: valid_percent = (12 * LIFT + 255) / 256;
@@ -136,6 +146,7 @@ module tb_enc;
 
     if (rst) begin
       s_info_tvalid <= 1'b0;
+      s_info_tuser  <= 1'b0;
       beat = 0;
       frame_length = pick_length();
     end else begin
@@ -162,25 +173,37 @@ module tb_enc;
             s_info_tvalid <= 1'b1;
             s_info_tdata  <= random_word();
             s_info_tlast  <= (beat == frame_length - 1);
+            s_info_tuser  <= 1'b0;
           end else begin
             s_info_tvalid <= 1'b0;
           end
         end
       end else if (!s_info_tvalid || s_info_tready) begin
         if ($urandom_range(0, 99) < valid_percent) begin
+          // A marking source sometimes restarts in mid-frame, as after a
+          // reset of its own, and marks the first beat of most frames.
+          start_mark = marking && beat == 0 && $urandom_range(0, 99) < 70;
+          cut_odds   = (beat < BEATS) ? 2 * BEATS : 2;
+          if (marking && beat > 0 && $urandom_range(1, cut_odds) == 1) begin
+            beat = 0;
+            frame_length = pick_length();
+            start_mark = 1'b1;
+          end
           s_info_tvalid <= 1'b1;
           s_info_tdata  <= random_word();
           s_info_tlast  <= (beat == frame_length - 1);
+          s_info_tuser  <= start_mark;
         end else begin
           s_info_tvalid <= 1'b0;
         end
       end
     end
 
-    $fdisplay(log_file, "%0d %0d %0d %0d %0d %h %0d %h %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-              cycle, rst, s_info_tvalid, s_info_tready, s_info_tlast, s_info_tdata, m_code_valid,
-              m_code_data, tx_rate, tx_next, tx_pending, ev_frame_sent, ev_fill_sent,
-              ev_framing_error, cfg_forced, cfg_forced_rate, peer_request, our_request);
+    $fdisplay(
+        log_file, "%0d %0d %0d %0d %0d %h %0d %h %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        cycle, rst, s_info_tvalid, s_info_tready, s_info_tlast, s_info_tdata, m_code_valid,
+        m_code_data, tx_rate, tx_next, tx_pending, ev_frame_sent, ev_fill_sent, ev_framing_error,
+        cfg_forced, cfg_forced_rate, peer_request, our_request, s_info_tuser);
 
     if (cycle == CYCLES + 12000) begin
       $fclose(log_file);
