@@ -10,6 +10,7 @@ module nyk_fec_tb #(
   logic        s_info_tvalid = 1'b0;
   logic        s_info_tready;
   logic        s_info_tlast = 1'b0;
+  logic        s_info_tuser = 1'b0;
   logic [15:0] m_code_data;
   logic        m_code_valid;
   logic [79:0] s_llr_data = '0;
@@ -53,6 +54,7 @@ module nyk_fec_tb #(
       .s_info_tvalid(s_info_tvalid),
       .s_info_tready(s_info_tready),
       .s_info_tlast(s_info_tlast),
+      .s_info_tuser(s_info_tuser),
       .m_code_data(m_code_data),
       .m_code_valid(m_code_valid),
       .s_llr_data(s_llr_data),
@@ -427,6 +429,7 @@ module nyk_fec_tb #(
   int info_idle_end[$];
   real info_gap = 0.0;
   bit info_force = 1'b0;
+  bit info_idle_user = 1'b0;  // s_info_tuser high while s_info_tvalid is low
 
   function automatic bit info_idle(int cycle);
     foreach (info_idle_start[k]) begin
@@ -451,8 +454,10 @@ module nyk_fec_tb #(
           s_info_tvalid <= 1'b1;
           s_info_tdata  <= item.data;
           s_info_tlast  <= item.last;
+          s_info_tuser  <= item.user;
         end else begin
           s_info_tvalid <= 1'b0;
+          s_info_tuser  <= info_idle_user;
         end
       end
     end
@@ -945,7 +950,8 @@ module nyk_fec_tb #(
       end
       if (m_code_valid) $fdisplay(fd_mcode, "%0d %0d %04h", segment, seg_cycle, m_code_data);
       if (s_info_tvalid && s_info_tready) begin
-        $fdisplay(fd_sinfo, "%0d %0d %016h %0d", segment, seg_cycle, s_info_tdata, s_info_tlast);
+        $fdisplay(fd_sinfo, "%0d %0d %016h %0d %0d", segment, seg_cycle, s_info_tdata,
+                  s_info_tlast, s_info_tuser);
       end
     end
   end
@@ -1277,8 +1283,10 @@ module nyk_fec_tb #(
     int error_position[int];
     int start;
     int stop;
+    int marks[$];
     frames = scenario.get_int("src.frames", 0);
     info_gap = scenario.get_real("src.gap", 0.0);
+    info_idle_user = scenario.get_int("src.idle_user", 0) != 0;
     scenario.select("src.error", items);
     foreach (items[k]) begin
       position = 0;
@@ -1286,9 +1294,33 @@ module nyk_fec_tb #(
       error_kind[frame] = kind;
       error_position[frame] = position;
     end
+
+    // A restart cuts its frame and marks the first beat of the next one.
+    scenario.select("src.restart", items);
+    foreach (items[k]) begin
+      void'($sscanf(items[k], "src.restart %d %d", frame, position));
+      error_kind[frame] = "cut";
+      error_position[frame] = position;
+      marks.push_back(frame + 1);
+      marks.push_back(0);
+    end
     for (int f = 0; f < frames; f++) begin
       if (error_kind.exists(f)) source.add_frame(error_kind[f], error_position[f]);
       else source.add_frame("none", 0);
+    end
+
+    // START MARKS
+    scenario.select("src.mark", items);
+    foreach (items[k]) begin
+      void'($sscanf(items[k], "src.mark %d %d", frame, position));
+      marks.push_back(frame);
+      marks.push_back(position);
+    end
+    for (int k = 0; k < marks.size(); k += 2) begin
+      if (!source.mark(marks[k], marks[k+1])) begin
+        $fatal(1, "start mark on beat %0d of source frame %0d, which has no such beat",
+               marks[k+1], marks[k]);
+      end
     end
     scenario.select("src.idle", items);
     foreach (items[k]) begin

@@ -575,6 +575,7 @@ package nyk_tb_pkg;
   class nyk_info_beat;
     bit [63:0] data;
     bit last;
+    bit user;
   endclass
 
   class nyk_info_source;
@@ -582,6 +583,7 @@ package nyk_tb_pkg;
     int lift;
     int shape_weight;
     nyk_info_beat beats[$];
+    int first_beat[$];  // index in beats of each frame's first beat
 
     function new(int lift_size, longint unsigned seed);
       lift = lift_size;
@@ -589,13 +591,16 @@ package nyk_tb_pkg;
       shape_weight = 0;
     endfunction
 
-    // error: "none", "early" (tlast on beat `position`), "missing" (no tlast)
+    // error: "none", "early" (tlast on beat `position`), "missing" (no tlast),
+    // "cut" (the source stops after `position` beats without tlast)
     function void add_frame(string error, int position);
       nyk_info_beat item;
       int count;
       bit info[];
       count = info_beats(lift);
       if (error == "early") count = position + 1;
+      if (error == "cut") count = position;
+      first_beat.push_back(beats.size());
       if (shape_weight > 0) begin
         info = new[InfoCols * lift];
         rng.shaped_info(lift, shape_weight, info);
@@ -607,9 +612,20 @@ package nyk_tb_pkg;
         end else begin
           item.data = rng.next();
         end
-        item.last = (k == count - 1) && (error != "missing");
+        item.last = (k == count - 1) && (error != "missing") && (error != "cut");
         beats.push_back(item);
       end
+    endfunction
+
+    // Start mark on beat `beat` of frame `frame`, counted as the source sends them
+    function bit mark(int frame, int beat);
+      int index;
+      if (frame < 0 || frame >= first_beat.size()) return 1'b0;
+      index = first_beat[frame] + beat;
+      if (beat < 0 || index >= beats.size()) return 1'b0;
+      if (frame + 1 < first_beat.size() && index >= first_beat[frame+1]) return 1'b0;
+      beats[index].user = 1'b1;
+      return 1'b1;
     endfunction
   endclass
 

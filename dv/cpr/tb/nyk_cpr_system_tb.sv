@@ -35,6 +35,7 @@ module nyk_cpr_system_tb;
       .s_info_tvalid(1'b0),
       .s_info_tready(s_info_tready),
       .s_info_tlast(1'b0),
+      .s_info_tuser(1'b0),
       .m_code_data(m_code_data),
       .m_code_valid(m_code_valid),
       .s_llr_data(s_llr_data),

@@ -78,6 +78,7 @@ module tb_nyk_shape_loop #(
       .s_info_tvalid (s_info_tvalid),
       .s_info_tready (s_info_tready),
       .s_info_tlast  (s_info_tlast),
+      .s_info_tuser  (1'b0),
       .m_code_data   (m_code_data),
       .m_code_valid  (m_code_valid),
       .s_llr_data    (s_llr_data),
