@@ -418,30 +418,16 @@ def check_sent_data(run, segment, predicted, sent_frames, report, summary):
 
 # TRANSMIT PATH
 def framing(rows, lift):
-    """Accepted s_info beats cut into frames by the framing rules."""
-    per_frame = 24 * lift // 64
-    frames = []
-    current = []
-    discarding = False
-    errors = []
-    for row in rows:
-        cycle, data, last = int(row[1]), int(row[2], 16), int(row[3])
-        if discarding:
-            if last:
-                discarding = False
-            continue
-        current.append(data)
-        if last:
-            if len(current) == per_frame:
-                frames.append({"words": current, "complete": cycle})
-            else:
-                errors.append(cycle)
-            current = []
-        elif len(current) == per_frame:
-            errors.append(cycle)
-            current = []
-            discarding = True
-    return frames, len(errors), errors
+    """Accepted s_info beats cut into frames by the model's framing rules."""
+    from nyk.framing import frame_beats
+
+    if any(len(row) != 5 for row in rows):
+        raise ValueError("s_info trace row without its five fields (segment, cycle, data, "
+                         "tlast, tuser)")
+    beats = [(int(row[2], 16), int(row[3]), int(row[4])) for row in rows]
+    found, errors = frame_beats(beats, lift)
+    frames = [{"words": words, "complete": int(rows[index][1])} for index, words in found]
+    return frames, len(errors), [int(rows[index][1]) for index in errors]
 
 
 def parse_line(rows, lift, shifts, report, segment, setting=None):
