@@ -15,7 +15,34 @@ def frame_period(e):
     return 456 + 16 * e
 
 
-def build(lift, seed, frames):
+def start_marks(rng, lift, info_frames, errors):
+    """Source restarts and start marks on frames without another error.
+
+    A restart cuts its frame after 1 to all but one beat and marks the first
+    beat of the next. Other marks fall on first beats, in mid-frame, on the
+    tlast beat, and on the frame after a missing tlast, where they end the
+    discard.
+    """
+    size = 24 * lift // 64
+    kinds = {item[0]: item[1] for item in errors}
+    taken = set(kinds)
+    restarts = []
+    marks = []
+    for frame in range(2, info_frames - 2):
+        if frame in taken or frame + 1 in taken or rng.random() > 0.12:
+            continue
+        restarts.append([frame, rng.randint(1, size - 1)])
+        taken |= {frame, frame + 1}
+    for frame in range(info_frames):
+        if kinds.get(frame - 1) == "missing" and frame not in taken:
+            marks.append([frame, rng.choice([0, rng.randint(1, size - 1)])])
+            taken.add(frame)
+        elif frame not in taken and rng.random() < 0.25:
+            marks.append([frame, rng.choice([0, 0, size - 1, rng.randint(1, size - 2)])])
+    return restarts, sorted(marks)
+
+
+def build(lift, seed, frames, marks=False):
     rng = random.Random(seed)
     rate = 8
     rates = []
@@ -66,7 +93,7 @@ def build(lift, seed, frames):
         idle.append([start, start + rng.randint(600, 4000)])
 
     step = 4987
-    return {
+    case = {
         "lift": lift,
         "seed": seed,
         "cycles": cycles,
@@ -91,6 +118,11 @@ def build(lift, seed, frames):
         "timeout": 3000,
         "expect": {"min_delivered": frames // 2, "min_data_sent": info_frames // 4},
     }
+    if marks:
+        source = case["src"]
+        source["restart"], source["mark"] = start_marks(rng, lift, info_frames, errors)
+        source["idle_user"] = rng.randint(0, 1)
+    return case
 
 
 def main():
@@ -98,9 +130,11 @@ def main():
     parser.add_argument("--lift", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=200)
+    parser.add_argument("--marks", action="store_true",
+                        help="add source restarts and start marks")
     parser.add_argument("output")
     args = parser.parse_args()
-    case = build(args.lift, args.seed, args.frames)
+    case = build(args.lift, args.seed, args.frames, args.marks)
     with open(args.output, "w") as handle:
         handle.write("{\n" + ",\n".join(f' "{key}": {json.dumps(value)}'
                                          for key, value in case.items()) + "\n}\n")
