@@ -28,7 +28,10 @@ The testbench models what sits around the block:
   control-word copies replaced by a valid word naming the previous rate. In
   loopback mode the channel carries our own ``m_code`` back to ``s_llr``.
 * An ``s_info`` source with random gaps, idle windows and framing errors
-  (early and missing tlast). The block applies the backpressure.
+  (early and missing tlast). The block applies the backpressure. A case can
+  set ``s_info_tuser`` on any beat of any frame, cut a frame after k beats
+  and restart with a marked first beat, and hold ``s_info_tuser`` high while
+  ``s_info_tvalid`` is low. Otherwise ``s_info_tuser`` is low.
 * A firmware model on AXI4-Lite with random delays between the address,
   data and response channels and a check of read data and responses. Case
   files name registers through ``sw/nyk_fec_regs.h``, so a name the header
@@ -114,7 +117,8 @@ Checks on the traces (``dv/scripts/check_top.py``):
   consecutive cycles and frame starts F(e) apart. After descrambling, H.c = 0
   at the frame's rate, computed from the table independently of the model.
   Data frames carry the accepted information frames in order (the framing
-  rules are applied to the ``s_info`` trace), fill frames carry the next
+  rules of ``model/nyk/framing.py``, start mark included, are applied to the
+  ``s_info`` trace), fill frames carry the next
   24Z bits of the fill sequence, whose state restarts at each reset and
   holds through data frames, and they are only sent when no complete
   information frame has been waiting for 200 cycles.
@@ -246,6 +250,36 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
        and by an early frame
      - Sent data follows the framing rules, FRAMING_ERRORS reads 4 and
        IRQ_STATUS bit 3 is set
+     - DR-11
+   * - ``top_start_mark_first``
+     - ``s_info_tuser`` on the first beat of every frame and high in every
+       idle cycle, gaps and an idle window
+     - Every frame sent, FRAMING_ERRORS reads 0 and ``irq`` never rises
+       with FRAMING_ERROR enabled
+     - DR-11
+   * - ``top_start_mark_mid``
+     - Marks in mid-frame, on the tlast beat, on a one-beat frame, three in
+       a row, in a discard, on the first beat after a missing tlast and on
+       the tlast that would end a discard
+     - Sent data and 16 framing errors as the model says, one per beat at
+       most, FRAMING_ERRORS at two snapshots
+     - DR-11
+   * - ``top_start_mark_restart``
+     - Source cut after 1, 6, 10 and 11 beats and restarted with a marked
+       beat, twice in a row, under backpressure with the idle level high
+     - Only the cut frames lost, 6 framing errors
+     - DR-11
+   * - ``top_start_mark_restart_z256``
+     - LIFT = 256, source cut after 1, 47, 94 and 95 beats and restarted
+       with a marked beat
+     - Only the cut frames lost, FRAMING_ERRORS reads 4. A block that
+       ignores the mark loses the restarted frame as well and fails here
+     - DR-11
+   * - ``top_start_mark_random``
+     - Random restarts and marks added to a random case from
+       ``dv/scripts/random_case.py --marks`` (seed 4446)
+     - Every common check, counters through the counter chain and
+       FRAMING_ERROR through the interrupt model
      - DR-11
    * - ``top_fill_errors``
      - Peer fill frames, fill frames and data frames with corrupted control
@@ -659,6 +693,8 @@ at least once.
      - ``top_fill_errors``
    * - Framing error counted
      - ``top_framing``
+   * - Frame cut by a start mark, and a discard ended by one
+     - ``top_start_mark_mid``, ``top_start_mark_restart``
    * - SLVERR response
      - ``top_forced_rate``
    * - Transfer on every port in the first cycle after reset

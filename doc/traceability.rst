@@ -110,6 +110,17 @@ Transmit path
      - ``framing`` with ``check_transmit``, FRAMING_ERRORS in
        ``check_counters``
    * - Information input
+     - ``s_info_tuser`` starts a frame, cuts the frame in progress with one
+       framing error, ends a discard without one, one framing error per beat
+       at most, framing by tlast alone when tied low
+     - ``top_start_mark_first``, ``top_start_mark_mid``,
+       ``top_start_mark_restart``, ``top_start_mark_restart_z256``,
+       ``top_start_mark_random``, ``model_framing``, and every other
+       top-level test for the tied-low case
+     - ``framing`` with ``check_transmit``, FRAMING_ERRORS in
+       ``check_counters``, FRAMING_ERROR in ``check_irq`` and the interrupt
+       model of ``check_firmware``
+   * - Information input
      - ``s_info_tready`` low while ``rst`` is high
      - every top-level test
      - ``a_ready_low_in_reset``
