@@ -589,8 +589,9 @@ Every test runs at LIFT = 32 on a fixed seed unless noted. Scenarios are in
      - DM-05
    * - ``top_second_*``, ``fw_second_*``, ``shaped_second_rates``
      - The cases named, in the second simulator from an unknown or random
-       start state, including every loop, idle and reset case and
-       ``shaped_rates``
+       start state, including every loop, idle and reset case,
+       ``shaped_rates``, ``top_start_mark_mid`` and
+       ``top_start_mark_restart``
      - Every control output known after reset, and the checks above
      - 
 
