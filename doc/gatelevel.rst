@@ -96,6 +96,43 @@ hand and ran ``top_smoke_loopback`` on each. Both failed from the first cycle.
        register without reset would
      - ``s_axil_bvalid`` unknown after reset
 
+Start mark
+----------
+
+We ran ``make gatelevel`` again on the RTL with the start mark
+``s_info_tuser``, with the top-level testbench that drives it. The netlist
+has 174,206 cells, 39,148 of them registers, and 35,552 um2. It is larger
+than the netlist of the release above, because the shaped line order came in
+between. Both default cases pass on it with every trace check and every
+control output known after reset. In both the testbench holds
+``s_info_tuser`` low, so they run the framing by tlast alone. On a machine
+under a load of about 18, the synthesis took 193 s and the two cases 49 s and
+65 s.
+
+To run the start mark itself on the netlist, we ran the same target with
+three more cases in ``GATE_CASES`` and a build folder of its own. All three
+pass with every trace check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Start mark
+     - Run time (s)
+   * - ``top_start_mark_restart``
+     - six source restarts in mid-frame, each on a marked beat, with the
+       idle level high
+     - 84
+   * - ``top_start_mark_random``
+     - random marks and restarts in a random case, missing tlast
+     - 144
+   * - ``top_framing``
+     - low, early and missing tlast
+     - 54
+
+The other top-level cases were not run on this netlist, and no trace was
+compared with the RTL's.
+
 Limits
 ------
 

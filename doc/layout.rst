@@ -15,7 +15,7 @@ same settings and constraints:
      - Cells after synthesis
      - Register files
    * - ``nyk_enc``
-     - 13,240
+     - 13,615
      - 0
    * - ``nyk_sync``
      - 18,789
@@ -156,16 +156,16 @@ that of these cells, macros included.
      - Layout time
      - Result
    * - ``nyk_enc``
-     - +728.6
-     - +64.2
-     - +835.5
-     - +8.7
-     - 18,558
-     - 2,389
-     - 4,287
-     - 18,643 of 18,643
+     - +706.9
+     - +58.1
+     - +835.2
+     - +9.2
+     - 18,886
+     - 2,451
+     - 4,419
+     - 18,975 of 18,975
      - 0
-     - 64 s
+     - 150 s
      - pass
    * - ``nyk_sync``
      - +303.5
@@ -655,14 +655,57 @@ The worst setup path of the fourth run is in the parity engine (``row_reg``
 to ``pivot_shift_reg``) and does not pass the new registers. In the third run
 it was from ``rst`` to ``m_code_valid``.
 
+The fifth ``nyk_enc`` run is on the RTL with the start mark ``s_info_tuser``
+on the information input, which is the run in the results above. The settings
+are unchanged. The change adds a port and a few gates in front of the beat
+counter and the write address, and no register. The unit had changed since
+the fourth run (the shaped line order), so we laid out the RTL just before
+the start mark beside it, in a copy of the tree, with ``make pnr
+PNR_UNITS=nyk_enc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``nyk_enc``
+     - RTL before the start mark
+     - Fifth run (start mark)
+   * - Cells / registers after synthesis of the unit alone
+     - 13,595 / 3,550
+     - 13,615 / 3,550
+   * - Setup / hold at ``WC`` (ps)
+     - +713.1 / +59.7
+     - +706.9 / +58.1
+   * - Setup / hold at ``BC`` (ps)
+     - +832.7 / +9.0
+     - +835.2 / +9.2
+   * - Cells / area (um2)
+     - 18,840 / 2,445
+     - 18,886 / 2,451
+   * - Nets routed, DRC
+     - 18,926 of 18,926, 0
+     - 18,975 of 18,975, 0
+   * - Layout time
+     - 227 s
+     - 150 s
+
+Both runs pass ``syn/check_layout.py``. The layout times were taken on a
+loaded machine and say little. The worst setup path of the fifth run is in the
+parity engine (``pair_reg[0]`` to ``pivot_shift_reg[1][3]``), and that of the
+run before the change from ``rst`` to ``s_info_tready``. Neither passes the
+start mark. The unit meets its port budgets. ``make unit-paths``, which adds
+the two halves of each path between units, was not run again, because it
+needs the layouts of all seven units in one build folder and only ``nyk_enc``
+was laid out. The new input comes from a port of the top, and no signal
+between units changed.
+
 Equivalence
 -----------
 
 ``make equivalence`` proves one routed unit (``nyk_out`` by default,
 ``EQUIV_UNIT`` for another) equivalent to its RTL, with the register files
 compared at their pins. The routed netlists of all seven units passed, and
-so did those of the fourth ``nyk_sync`` run, the fourth ``nyk_enc`` run and
-``nyk_buf`` with the spacing guard.
+so did those of the fourth ``nyk_sync`` run, the fourth and fifth
+``nyk_enc`` runs and ``nyk_buf`` with the spacing guard.
 
 What is left out
 ----------------

@@ -46,8 +46,9 @@ top is synthesized in one run.
 Results
 -------
 
-The design meets 600 MHz. The latest run, after the issue and write-back
-changes at the end of this note, meets the clock with 3 ps to spare. The
+The design met 600 MHz up to the issue and write-back changes near the end
+of this note, with 3 ps to spare after them. The runs of the shaped line
+order and of the start mark miss it, the latest by 3 ps. The
 figures in this section are those of the run with the sequenced estimator
 (third run), which met the clock with 5 ps to spare over the whole design,
 across the units.
@@ -446,6 +447,68 @@ synthesis effort missed by 38 ps on a counter path of ``nyk_csr``, from
 which the change did not touch either. The design therefore misses 600 MHz
 before layout with this change, by 7 ps in the default run, and the layout
 has not been run on it.
+
+Start mark run
+--------------
+
+The start mark ``s_info_tuser`` adds an input port to ``nyk_enc`` and a few
+gates in front of the beat counter and the write address of its information
+input, and no register. ``make synth`` on the RTL with it gives 493,240
+cells, 91,479 registers and 171,715 um2. By the estimate of the layout it
+misses the clock by 3 ps over the whole design. The latest path runs in
+``nyk_sync``, from ``aligned_seq_reg[2]`` to ``col_hard[253]``, which the
+change does not reach. The run took 231 s of CPU time and peaked at
+1.2 GB. The worst path of each unit alone is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Path
+   * - ``nyk_enc``
+     - +0.6
+     - ``line.take`` to ``ev_frame_sent``
+   * - ``nyk_sync``
+     - -4.4
+     - ``col_valid`` to its port
+   * - ``nyk_buf``
+     - -6.5
+     - ``u_read.chk_post_b_reg[1188]`` to its port
+   * - ``nyk_dec``
+     - -13.8
+     - ``u_check.check_uncorrectable`` to its port
+   * - ``nyk_est``
+     - +13.7
+     - ``u_frame.u_square.low_reg[1]`` to ``u_frame.u_square.high_reg[23]``
+   * - ``nyk_out``
+     - +5.4
+     - ``rot_shift`` to ``read_shift_reg[0]``
+   * - ``nyk_csr``
+     - +4.1
+     - ``increment_reg[8][0]`` to
+       ``g_counter[8].event_counter.snapshot_value[19]``
+
+No path from ``s_info_tuser`` is among the worst paths of ``nyk_enc``. The
+unit's worst path is a register that drives a port through one inverter,
+in the line stage, which the change does not touch.
+
+For comparison we ran ``make synth`` on the RTL just before the start mark,
+in a copy of the tree. It gave 493,198 cells, the same 91,479 registers and
+171,711 um2, and missed the clock by 9 ps on the ``nyk_sync`` tracker
+(``u_tracker.search_rate_reg[1]`` to ``u_tracker.header_seq_reg[11]``).
+There ``nyk_enc`` alone had +21.7 ps on the same port path from
+``line.take``, and every other unit had the figure of the table above. The
+start mark thus costs 42 cells. The 21 ps that the port path lost and the
+6 ps that the whole design gained are the spread of synthesis between two
+netlists, since neither path passes the change.
+
+A second run at higher synthesis effort, into a build folder of its own,
+gave 490,587 cells and missed the clock by 34 ps, on the
+``nyk_csr`` counter path from ``increment_reg[7][0]`` to
+``g_counter[7].event_counter.snapshot_value[17]``. There ``nyk_enc`` alone
+had +28.1 ps on the same port path. The best figure of the two runs is
+therefore the miss by 3 ps of the default run.
 
 What is left out
 ----------------
