@@ -320,15 +320,15 @@ of one `make test`.
 | Release spacing below full size | a close released less than 200 cycles after the last kept frame dropped and counted | 3 such closes dropped and counted exactly as the model predicts, every kept frame delivered | `make test` (`release_misaligned_close`, `release_spaced_*`) |
 | Random traffic at Z = 32, 64, 128 and 256 | no mismatch with the model, no hang | the four suite cases pass (638 frames) | `make test` (`release_random_*`) |
 | Long random traffic at Z = 32 and 256 | no mismatch with the model, no hang | 12,066 frames over 8.5 M cycles and 8 seeds (31 to 35 at Z = 32, 2,500 frames each, 41 to 43 at Z = 256, 700 frames each), no mismatch, no drop | `dv/scripts/random_case.py` cases run by `dv/scripts/run_top.py`, outside make |
-| Setup slack at 600 MHz, slow corner, full size, by the layout estimate | at least 0 ps | +2 ps (477,510 cells, 87,592 registers, 169,542 um2) | `make synth` |
+| Setup slack at 600 MHz, slow corner, full size, by the layout estimate | at least 0 ps | missed: -3 ps on a `nyk_sync` path to `col_hard` (known issues), best of two runs (the higher-effort run -34 ps); 493,240 cells, 91,479 registers, 171,715 um2 | `make synth` |
 | Worst setup slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +163.7 ps (`nyk_est`) / +591.0 ps (`nyk_dec`) | `make pnr` |
 | Worst hold slack after layout, LIFT = 32, slow / fast corner | at least 0 ps | +50.2 ps (`nyk_out`) / +6.7 ps (`nyk_dec`) | `make pnr` |
 | Routing after layout, LIFT = 32 | every net routed, no router DRC violation | every net routed and no violation in all seven units | `make pnr` |
-| Cells and area after layout, LIFT = 32 | none set | 246,258 cells, 42,811 um2 over seven units | `make pnr` |
+| Cells and area after layout, LIFT = 32 | none set | 246,586 cells, 42,873 um2 over seven units | `make pnr` (`nyk_enc` with the start mark by `make pnr PNR_UNITS=nyk_enc`) |
 | Paths between units, from the unit layouts | at least 0 ps setup and hold at both corners | setup +260.4 ps (WC) / +964.0 ps (BC), hold +136.6 ps (WC) / +33.5 ps (BC) | `make unit-paths` |
 | Whole top laid out flat at LIFT = 32, as an assembly check | as for the units | pass: setup +110.5 ps (WC) / +615.2 ps (BC), hold +31.0 ps (WC) / +14.4 ps (BC), 253,973 cells, 43,666 um2, every net routed, no DRC violation; paths between units setup +190.8 ps (WC), hold +17.2 ps (BC) | `make pnr PNR_UNITS=nyk_fec`, `make top-paths` |
-| Routed units equal to their RTL | every unit | all seven units, register files compared at their pins | `make equivalence` |
-| Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | all 39 LIFT = 32 top-level cases pass on the 170,966-cell netlist, every control output known after reset, and their traces are identical to the RTL's in the same simulator | `make gatelevel` (two cases by default, the others through `GATE_CASES`; the traces compared by hand) |
+| Routed units equal to their RTL | every unit | all seven units, register files compared at their pins, `nyk_enc` again with the start mark | `make equivalence` (`EQUIV_UNIT=nyk_enc` for the last) |
+| Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | on the present RTL `top_smoke_loopback`, `top_reset`, `top_start_mark_restart`, `top_start_mark_random` and `top_framing` pass on the 174,206-cell netlist with every control output known after reset; the other LIFT = 32 cases were last run on the netlist of release 1.1 (all 39 passed, traces identical to the RTL's) | `make gatelevel` (two cases by default, the others through `GATE_CASES`) |
 | Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.1% of lines (540 of 545), 99.4% of branches (847 of 852), shaped line order included, no exclusion, every cover point and checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Proofs | every property proved | 12 proofs, all unbounded (k-induction or PDR) at LIFT = 32: buffer ownership, release order, release time and spacing, decoder scoreboard, write lanes and the last 7 cycles of the drain, the check engine's flag at all nine rates, line frame period, output sideband, register response, reset rules and counters | `make formal` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
@@ -376,7 +376,7 @@ whole once, which also times the paths between its units.
 |---|---|
 | No layout at LIFT = 256 | The layout runs at LIFT = 32, as the specification sets. The full-size design is synthesized and timed by `make synth` only. |
 | Unit-to-unit timing needs a balanced clock tree | `make unit-paths` counts each unit's times from its own clock insertion delay, as a balanced top-level tree would give. If the clock instead reached every unit's `clk` port at once, hold at the fast corner would miss by up to 37.1 ps (`close_stamp`, `nyk_sync` to `nyk_buf`), because `nyk_buf` and `nyk_dec` have deeper trees than the other units (`syn/check_unit_paths.py build/pnr --clock ports`). The flat layout of the whole top builds one tree and passes. |
-| Small synthesis margin | The whole design meets 600 MHz by 2 ps in the estimate, with its latest path in the control-word ring of the `nyk_sync` hunter. In their own unit runs some border flops of `nyk_dec`, `nyk_buf` and `nyk_sync` are negative (-13.8 ps at worst), although every path across the whole design meets the clock. |
+| Codec: synthesis margin | `make synth` misses 600 MHz by 3 ps in the layout estimate (release 1.1: +2 ps), on `nyk_sync` logic that has not changed since then, and a higher-effort run missed by 34 ps on a `nyk_csr` counter path. In their own unit runs some border flops of `nyk_dec`, `nyk_buf` and `nyk_sync` are negative (-13.8 ps at worst in release 1.1). |
 | Gate-level runs | Zero delay only, without the bound checkers (they bind to RTL internals), with our own register-file models (`syn/macros.rst`), and from unknown values only, because neither a Verilator build of the netlist nor a random two-state start finished in reasonable time. |
 | Frames in DECODE | The corner case of a step from 2/3 to 6/7 puts three frames inside their decode windows at once, but DECODE itself never holds more than two, because the oldest frame finishes its eight iterations before the third closes. |
 | Late close below full size | At Z below 256 a locked frame closes only when the next burst's header arrives, several hundred cycles after its stamp, so frames can be stopped at R - 200 after about six iterations, and with EARLY_STOP off every frame is. The specification allows it and the rate tests that need eight iterations run at Z = 256. |
@@ -387,7 +387,7 @@ whole once, which also times the paths between its units.
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
 | Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
 | CI run time | `.ci/run` takes about 65 minutes on 8 cores, against the half hour aimed at. One run of the suite with coverage builds replaced the two runs of release 1.1, but the suite has grown by the distribution matcher's tests (about 33 CPU minutes, two full-size codecs in its system bench) and the codec's shaped cases, and shared coverage builds of the codec keep several top-level cases waiting. On a machine with 2 cores it would take several times as long. |
-| Codec: synthesis margin after the shaped line order | `make synth` now misses 600 MHz by 7 ps in the layout estimate (release 1.1: +2 ps), on the `nyk_sync` tracker, whose logic did not change; a higher-effort run missed by 38 ps on a `nyk_csr` counter path. The layouts at LIFT = 32 and the equivalence runs of the changed units (`nyk_enc`, `nyk_sync`, `nyk_buf`, `nyk_est`, `nyk_csr`) have not been run again since the change (`doc/timing.rst`). |
+| Codec: layouts after the shaped line order | `nyk_enc` was laid out and proved equivalent again with the start mark. The layouts and equivalence runs of `nyk_sync`, `nyk_buf`, `nyk_est` and `nyk_csr` and `make unit-paths` have not been run again since the shaped line order changed them (`doc/timing.rst`, `doc/layout.rst`). |
 | Codec: unit benches in shaped mode | The encoder's and the estimator's unit benches tie the shaping inputs to 0. Shaped mode is checked by the loop bench (`shape_loop_*`) and the top-level cases (`shaped_*`). |
 | Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
 | Distribution matcher: synthesis at 600 MHz | `make synth-dm` misses by 73 ps in the layout estimate (67 ps at best over the attempts), on the matcher lane's loop (`d_ratio_reg` to `a_low_reg`), although each lane unit synthesized alone meets (matcher +20 ps, dematcher +6 ps). Two attempts were made in the lanes (the range multiply split over two stages and a carry-select index add) besides higher-effort runs. The input unit's `begin_weight` misses its output budget by 0.26 ps. |
