@@ -117,13 +117,27 @@ def receive(epoch, inputs, writes, lift):
     length = beats_per_frame(lift)
     frames = []
     frame = None
-    discarding = False
+    discarding = None
+    previous = None
     valid = np.flatnonzero(inputs["s_info_tvalid"][start:end]) + start
     for c in valid:
         c = int(c)
         last = bool(inputs["s_info_tlast"][c])
-        if discarding:
-            discarding = not last
+
+        # A cycle without a beat ends a frame early and ends a discard.
+        if previous is not None and c > previous + 1:
+            if frame is not None:
+                frames.append(_cut(frame, previous + 1))
+                frame = None
+            if discarding is not None:
+                discarding.discard_end = "gap"
+                discarding = None
+        previous = c
+
+        if discarding is not None:
+            if last:
+                discarding.discard_end = "tlast"
+                discarding = None
             continue
         if frame is None:
             frame = Packet()
@@ -136,6 +150,8 @@ def receive(epoch, inputs, writes, lift):
                     and f.first <= c <= f.end + RX_LATENCY]
             frame.third = frame.enabled and len(held) >= 2
             frame.framing_error = False
+            frame.gap = False
+            frame.discard_end = None
         frame.words.append(int(inputs["s_info_tdata"][c]))
         count = len(frame.words)
         if last or count == length:
@@ -143,15 +159,27 @@ def receive(epoch, inputs, writes, lift):
             frame.user = int(inputs["s_info_tuser"][c])
             if count < length or not last:
                 frame.framing_error = True
-                discarding = not last
+                discarding = None if last else frame
             elif frame.third:
                 frame.framing_error = True
             frames.append(frame)
             frame = None
     if frame is not None:
-        frame.end = None
-        frames.append(frame)
+        if previous + 1 < end:
+            frames.append(_cut(frame, previous + 1))
+        else:
+            frame.end = None
+            frames.append(frame)
     return frames
+
+
+def _cut(frame, cycle):
+    """A frame whose beats stopped, ended in the first cycle without a beat."""
+    frame.end = cycle
+    frame.user = 0
+    frame.framing_error = True
+    frame.gap = True
+    return frame
 
 
 def deliver(frames, lift, end):
@@ -188,7 +216,9 @@ def deliver(frames, lift, end):
 # TRANSMIT
 
 def transmit(epoch, inputs, outputs, writes, lift):
-    """Frames seen on m_info in one epoch, each checked against the client stream.
+    """Frames seen on m_info in one epoch, each checked against the client stream,
+    the expected m_info_tuser of the epoch's cycles and the beats taken of a
+    frame left unfinished at the epoch's end.
 
     A frame's W must be held by TX_COMPOSITION, with TX_ENABLE set, in a cycle
     no earlier than the take of its first client bit and than the previous
@@ -202,6 +232,17 @@ def transmit(epoch, inputs, outputs, writes, lift):
     valid = outputs["m_info_tvalid"][start:end].astype(bool)
     ready = inputs["m_info_tready"][start:end].astype(bool)
     shakes = np.flatnonzero(valid & ready) + start
+
+    # Start mark on every cycle that offers a frame's first beat
+    mark = np.zeros(end - start, np.int64)
+    taken = 0
+    for index in np.flatnonzero(valid):
+        mark[index] = int(taken == 0)
+        if ready[index]:
+            taken += 1
+            if outputs["m_info_tlast"][start + index] or taken == beats_per_frame(lift):
+                taken = 0
+
     frames = []
     words, first_offer = [], None
     previous_end = start - 1
@@ -251,7 +292,7 @@ def transmit(epoch, inputs, outputs, writes, lift):
         earliest = int(window[writes.tx_weight[window] == frame.weight][0])
         frame.position = position
         position += size
-    return frames, errors
+    return frames, errors, mark, taken
 
 
 # WHOLE BLOCK
@@ -281,7 +322,9 @@ def run(inputs, outputs, transfers=(), lift=256):
     result.m_data_tlast = np.zeros(length, np.int64)
     result.m_data_tuser = np.zeros(length, np.int64)
     result.m_data_tdata = np.zeros(length, np.uint64)
+    result.m_info_tuser = np.zeros(length, np.int64)
     result.rx_frames, result.tx_frames, result.tx_errors = [], [], []
+    result.tx_cut = []
     increments, event_sets = {}, []
     rx_w_steps, busy = [(0, 0)], np.zeros(length + 4, np.int64)
 
@@ -338,7 +381,10 @@ def run(inputs, outputs, transfers=(), lift=256):
                 if frame.weight_error:
                     event_sets.append((cycle, regs.EVENT_WEIGHT_ERROR))
 
-        tx_frames, tx_errors = transmit((start, end), inputs, outputs, writes, lift)
+        tx_frames, tx_errors, mark, taken = transmit((start, end), inputs, outputs, writes, lift)
+        result.m_info_tuser[start:end] = mark
+        if taken and end < length:
+            result.tx_cut.append((end, taken))
         result.tx_frames += tx_frames
         result.tx_errors += tx_errors
         for frame in tx_frames:

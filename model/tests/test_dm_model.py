@@ -22,17 +22,21 @@ def _blank(length):
     return inputs, outputs
 
 
-def _send(inputs, cycle, info, user=0, last_at=None, beats=None):
+def _send(inputs, cycle, info, user=0, last_at=None, beats=None, gaps=None):
+    """Beats of one frame from cycle on, with gaps[j] cycles without valid before beat j."""
     words = model.bits_to_beats(info)
     beats = len(words) if beats is None else beats
     last_at = beats - 1 if last_at is None else last_at
+    gaps = gaps or {}
+    c = cycle
     for j in range(beats):
-        c = cycle + j
+        c += gaps.get(j, 0)
         inputs["s_info_tvalid"][c] = 1
         inputs["s_info_tdata"][c] = words[j % len(words)]
         inputs["s_info_tlast"][c] = int(j == last_at)
         inputs["s_info_tuser"][c] = user
-    return cycle + beats - 1
+        c += 1
+    return c - 1
 
 
 def _write(t, addr, data, strb=0xF):
@@ -175,6 +179,112 @@ def test_dm_model_framing_errors():
     assert busy[700] == 0 and busy[701] == 1 and busy[last] == 1 and busy[last + 1] == 0
 
 
+def _framing_cycles(result):
+    cycles, before = [], 0
+    for held_from, live, _ in result.counter_history:
+        value = int(live[regs.COUNTER["RX_FRAMING_ERRORS"]])
+        if value > before:
+            cycles.append(held_from - 1)
+        before = value
+    return cycles
+
+
+def test_dm_model_gaps_end_frames():
+    rng = np.random.default_rng(10)
+    _, infos = _shaped_frames(rng, 0, 4)
+    inputs, outputs = _blank(2000)
+    transfers = [_write(6, regs.REG_IRQ_ENABLE, regs.EVENT_FRAMING_ERROR)]
+    after_first = _send(inputs, 100, infos[0], gaps={1: 3})
+    middle = _send(inputs, 400, infos[1], gaps={6: 1})
+    before_last = _send(inputs, 700, infos[2], gaps={BEATS - 1: 2})
+    good = _send(inputs, 1000, infos[3])
+    result = model.run(inputs, outputs, transfers, LIFT)
+    assert (after_first, middle, before_last) == (114, 412, 713)
+
+    # Each gap ends its frame, and the beats after it end early at tlast.
+    assert _framing_cycles(result) == [101, 114, 406, 412, 711, 713]
+    assert list(np.flatnonzero(result.m_data_tlast)) == [good + model.RX_LATENCY]
+    assert _packet(result, good + model.RX_LATENCY) == list(infos[3])
+
+    # Event and interrupt follow the gap cycle
+    assert result.irq_status[101] == 0 and result.irq_status[102] == regs.EVENT_FRAMING_ERROR
+    assert result.irq[102] == 0 and result.irq[103] == 1
+
+    busy = (result.status >> 8) & 1
+    assert list(busy[100:106]) == [0, 1, 0, 0, 0, 1]
+    assert busy[114] == 1 and busy[115] == 0
+    assert busy[406] == 1 and busy[407] == 0 and busy[408] == 1
+
+
+def test_dm_model_discard_ends_at_gap():
+    rng = np.random.default_rng(11)
+    _, infos = _shaped_frames(rng, 0, 5)
+    inputs, outputs = _blank(2500)
+    missing = _send(inputs, 100, infos[0], last_at=-1)
+    after_missing = _send(inputs, 320, infos[1])
+    _send(inputs, 600, infos[2], beats=BEATS + 3, last_at=BEATS + 2)
+    _send(inputs, 900, infos[3], beats=BEATS + 2, last_at=BEATS + 1, gaps={BEATS + 1: 2})
+    good = _send(inputs, 1300, infos[4])
+    result = model.run(inputs, outputs, [], LIFT)
+
+    # The discard after a frame without tlast stops at a gap or at tlast.
+    assert missing == 111
+    assert _framing_cycles(result) == [111, 611, 911, 915]
+    ends = [after_missing + model.RX_LATENCY, good + model.RX_LATENCY]
+    assert list(np.flatnonzero(result.m_data_tlast)) == ends
+    assert _packet(result, ends[0]) == list(infos[1])
+    assert int(result.live_counters[regs.COUNTER["RX_FRAMES"]]) == 2
+
+
+def test_dm_model_ignored_frames_follow_gap_rules():
+    rng = np.random.default_rng(12)
+    _, infos = _shaped_frames(rng, 3, 5)
+    inputs, outputs = _blank(2500)
+    transfers = [_write(4, regs.REG_RX_COMPOSITION, (1 << 8) | 3),
+                 _write(5, regs.REG_CONTROL, 1),
+                 _write(6, regs.REG_IRQ_ENABLE, regs.EVENT_FRAMING_ERROR),
+                 _write(600, regs.REG_CONTROL, 3),
+                 _write(1000, regs.REG_CONTROL, 1),
+                 _write(1103, regs.REG_CONTROL, 3)]
+    _send(inputs, 100, infos[0], gaps={6: 2})
+    _send(inputs, 400, infos[1], last_at=-1)
+    received = _send(inputs, 700, infos[2])
+    split = _send(inputs, 1100, infos[3], gaps={6: 10})
+    good = _send(inputs, 1500, infos[4])
+    result = model.run(inputs, outputs, transfers, LIFT)
+
+    # Only the part that begins with RX_ENABLE set counts.
+    assert split == 1121
+    assert _framing_cycles(result) == [1121]
+    assert result.irq_status[1121] == 0 and result.irq_status[1122] == regs.EVENT_FRAMING_ERROR
+    ends = [received + model.RX_LATENCY, good + model.RX_LATENCY]
+    assert list(np.flatnonzero(result.m_data_tlast)) == ends
+    assert all(int(result.m_data_tuser[e]) & model.USER_CHANGE == 0 for e in ends)
+
+    status = result.status
+    assert np.all(status[100:700] == 0)
+    assert status[701] == 3 | 1 << 8 and status[1191] == 3 | 1 << 8 and status[1192] == 3
+
+
+def test_dm_model_reset_inside_a_received_frame():
+    rng = np.random.default_rng(13)
+    _, infos = _shaped_frames(rng, 0, 2)
+    inputs, outputs = _blank(1500)
+    cut = _send(inputs, 100, infos[0])
+    good = _send(inputs, 400, infos[1])
+    inputs["rst"][105:108] = 1
+    transfers = [_write(108, regs.REG_IRQ_ENABLE, regs.EVENT_FRAMING_ERROR)]
+    result = model.run(inputs, outputs, transfers, LIFT)
+
+    # The frame in flight is lost, and its remaining beats end early at tlast.
+    assert _framing_cycles(result) == [cut]
+    assert list(np.flatnonzero(result.m_data_tlast)) == [good + model.RX_LATENCY]
+    busy = (result.status >> 8) & 1
+    assert list(busy[104:113]) == [1, 0, 0, 0, 0, 1, 1, 1, 0]
+    assert result.responses == [regs.OKAY]
+    assert result.irq[cut + 2] == 1
+
+
 def test_dm_model_guard_and_enable():
     rng = np.random.default_rng(5)
     _, at3 = _shaped_frames(rng, 3, 4)
@@ -293,6 +403,24 @@ def test_dm_model_transmit_check_finds_weights_and_faults():
     index = np.flatnonzero(short["m_info_tvalid"])[BEATS - 2]
     short["m_info_tlast"][index] = 1
     assert model.run(inputs, short, transfers, lift).tx_errors
+
+
+def test_dm_model_start_mark():
+    inputs, outputs = _blank(400)
+    inputs["m_info_tready"][:] = 1
+    inputs["m_info_tready"][100:102] = 0
+    inputs["m_info_tready"][118] = 0
+    outputs["m_info_tvalid"][100:114] = 1
+    outputs["m_info_tlast"][113] = 1
+    outputs["m_info_tvalid"][114:120] = 1
+    inputs["rst"][120:122] = 1
+    outputs["m_info_tvalid"][130:142] = 1
+    outputs["m_info_tlast"][141] = 1
+    outputs["m_info_tvalid"][150:152] = 1
+    result = model.run(inputs, outputs, [], LIFT)
+
+    # First beat offered, held while not taken, and again after reset
+    assert list(np.flatnonzero(result.m_info_tuser)) == [100, 101, 102, 114, 130, 150]
 
 
 def test_dm_model_third_frame_in_flight():
