@@ -60,6 +60,11 @@ def compare_ports(result, outputs, transfers, report):
         report("m_data", int(cycle),
                "valid {} last {} user {:04x} data {:016x}".format(*wanted),
                "valid {} last {} user {:04x} data {:016x}".format(*seen))
+    offered = (outputs["m_info_tvalid"][:length] == 1) & (result.writes.rst[:length] == 0)
+    wrong = outputs["m_info_tuser"][:length] != result.m_info_tuser[:length]
+    for cycle in np.flatnonzero(offered & wrong):
+        report("m_info_tuser", int(cycle), int(result.m_info_tuser[cycle]),
+               int(outputs["m_info_tuser"][cycle]))
     for cycle in np.flatnonzero(outputs["irq"][:length] != result.irq[:length]):
         report("irq", int(cycle), int(result.irq[cycle]), int(outputs["irq"][cycle]))
     for cycle, text in result.tx_errors:
@@ -198,11 +203,11 @@ def system_check(folder, result, inputs, outputs, report, summary):
 def known_traces(folder, report):
     """Copies of the traces with the unknown bits that the specification allows read as 0.
 
-    A four-state run leaves m_info's data and tlast unknown while m_info_tvalid
-    is low. Any other unknown value is reported.
+    A four-state run leaves m_info's data, tlast and tuser unknown while
+    m_info_tvalid is low. Any other unknown value is reported.
     """
     names = {}
-    for trace, free in (("dm_in.trc", {}), ("dm_out.trc", {4: 2, 3: 2})):
+    for trace, free in (("dm_in.trc", {}), ("dm_out.trc", {3: 2, 4: 2, 5: 2})):
         source = os.path.join(folder, trace)
         with open(source) as handle:
             text = handle.read()
@@ -260,10 +265,19 @@ def compare(folder, shown):
     masked = dict(inputs)
     masked["s_info_tvalid"] = inputs["s_info_tvalid"] & (1 - inputs["rst"])
     received = []
+    cut = 0
     for epoch in model.epochs_of(inputs["rst"]):
-        received += model.receive(epoch, masked, result.writes, lift)
+        frames = model.receive(epoch, masked, result.writes, lift)
+        cut += sum(1 for f in frames if f.end is None and epoch[1] < length)
+        received += frames
     summary["framing_errors"] = sum(1 for f in received if f.enabled and f.framing_error)
     summary["ignored_frames"] = sum(1 for f in received if not f.enabled)
+    summary["gap_framing_errors"] = sum(1 for f in received if f.enabled and f.gap)
+    summary["ignored_gap_frames"] = sum(1 for f in received if not f.enabled and f.gap)
+    summary["discards_ended_by_gap"] = sum(1 for f in received if f.discard_end == "gap")
+    summary["rx_frames_cut_by_reset"] = cut
+    summary["tx_frames_cut_by_reset"] = len(result.tx_cut)
+    summary["tx_beats_taken_at_cut"] = [taken for _, taken in result.tx_cut]
     summary["underrun_cycles"] = int(np.sum(outputs["s_data_tready"] & (1 - inputs["s_data_tvalid"])
                                             & (1 - inputs["rst"])))
     summary["client_beats"] = int(np.sum(outputs["s_data_tready"] & inputs["s_data_tvalid"]

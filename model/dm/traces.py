@@ -4,7 +4,7 @@ INPUT_FIELDS = (("rst", 10), ("s_data_tvalid", 10), ("s_data_tdata", 16), ("m_in
                 ("s_info_tvalid", 10), ("s_info_tlast", 10), ("s_info_tuser", 16),
                 ("s_info_tdata", 16))
 OUTPUT_FIELDS = (("s_data_tready", 10), ("m_info_tvalid", 10), ("m_info_tlast", 10),
-                 ("m_info_tdata", 16), ("m_data_tvalid", 10), ("m_data_tlast", 10),
+                 ("m_info_tuser", 10), ("m_info_tdata", 16), ("m_data_tvalid", 10), ("m_data_tlast", 10),
                  ("m_data_tuser", 16), ("m_data_tdata", 16), ("irq", 10))
 WIDE = ("s_data_tdata", "s_info_tdata", "m_info_tdata", "m_data_tdata")
 

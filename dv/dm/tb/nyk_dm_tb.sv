@@ -15,6 +15,7 @@ module nyk_dm_tb #(
   logic        m_info_tvalid;
   logic        m_info_tready;
   logic        m_info_tlast;
+  logic        m_info_tuser;
   logic [63:0] s_info_tdata;
   logic        s_info_tvalid;
   logic        s_info_tlast;
@@ -56,6 +57,7 @@ module nyk_dm_tb #(
       .m_info_tvalid(m_info_tvalid),
       .m_info_tready(m_info_tready),
       .m_info_tlast(m_info_tlast),
+      .m_info_tuser(m_info_tuser),
       .s_info_tdata(s_info_tdata),
       .s_info_tvalid(s_info_tvalid),
       .s_info_tlast(s_info_tlast),
@@ -109,6 +111,8 @@ module nyk_dm_tb #(
   bit          fw_busy = 1'b0;
   bit          setup_done = 1'b0;
   bit          finished = 1'b0;
+  bit          in_frame = 1'b0;  // m_info frame offered and not yet ended
+  int          frame_beats_seen = 0;  // its beats taken so far
 
   function automatic void fail(string message);
     errors++;
@@ -466,10 +470,14 @@ module nyk_dm_tb #(
     if (!(write_done && read_done)) fail("first-cycle AXI4-Lite access not answered");
   endtask
 
+  // A reset line `rst <cycle> <length> [beats]` with beats waits from its
+  // cycle on until that many beats of a frame on m_info have been taken, so
+  // that the reset cuts the frame on its way to the codec.
   task automatic reset_control();
     string resets[$];
     int at;
     int length;
+    int info_beats;
     scenario.select("rst", resets);
     wait (setup_done);
     fw_busy = 1'b1;
@@ -481,10 +489,18 @@ module nyk_dm_tb #(
     end
     fw_busy = 1'b0;
     foreach (resets[k]) begin
-      void'($sscanf(resets[k], "rst %d %d", at, length));
+      info_beats = 0;
+      if (field_count(resets[k]) >= 3) begin
+        void'($sscanf(resets[k], "rst %d %d %d", at, length, info_beats));
+      end else begin
+        void'($sscanf(resets[k], "rst %d %d", at, length));
+      end
       if (length < 1) $fatal(1, "a reset needs at least one cycle");
+      if (info_beats >= InfoBeats - 1) $fatal(1, "a reset inside a frame needs fewer beats");
       // Claim the bus in this time step so that no access starts with the reset.
-      while (cycle + 1 < at || fw_busy) @(posedge clk);
+      while (cycle + 1 < at || fw_busy || (info_beats > 0 && frame_beats_seen < info_beats)) begin
+        @(posedge clk);
+      end
       fw_busy = 1'b1;
       rst <= 1'b1;
       repeat (length - 1) @(posedge clk);
@@ -505,9 +521,9 @@ module nyk_dm_tb #(
       $fdisplay(fd_in, "%0d %0d %0d %016h %0d %0d %0d %03h %016h", cycle, rst, s_data_tvalid,
                 s_data_tdata, m_info_tready, s_info_tvalid, s_info_tlast, s_info_tuser,
                 s_info_tdata);
-      $fdisplay(fd_out, "%0d %0d %0d %0d %016h %0d %0d %04h %016h %0d", cycle, s_data_tready,
-                m_info_tvalid, m_info_tlast, m_info_tdata, m_data_tvalid, m_data_tlast,
-                m_data_tuser, m_data_tdata, irq);
+      $fdisplay(fd_out, "%0d %0d %0d %0d %0d %016h %0d %0d %04h %016h %0d", cycle, s_data_tready,
+                m_info_tvalid, m_info_tlast, m_info_tuser, m_info_tdata, m_data_tvalid,
+                m_data_tlast, m_data_tuser, m_data_tdata, irq);
     end
   end
 
@@ -610,11 +626,11 @@ module nyk_dm_tb #(
   property p_info_hold;
     @(posedge clk) disable iff (rst)
         m_info_tvalid && !m_info_tready |=>
-        m_info_tvalid && $stable(m_info_tdata) && $stable(m_info_tlast);
+        m_info_tvalid && $stable(m_info_tdata) && $stable(m_info_tlast) && $stable(m_info_tuser);
   endproperty
   a_info_hold :
   assert property (p_info_hold)
-  else fail("m_info_tvalid, tdata or tlast changed before the beat was taken");
+  else fail("m_info_tvalid, tdata, tlast or tuser changed before the beat was taken");
 
   property p_bvalid_hold;
     @(posedge clk) disable iff (rst)
@@ -633,15 +649,17 @@ module nyk_dm_tb #(
   assert property (p_rvalid_hold)
   else fail("rvalid, rdata or rresp changed before rready");
 
-  // Within a frame m_info_tvalid stays high until the last beat is taken.
-  bit in_frame = 1'b0;
-  int frame_beats_seen = 0;
+  // Within a frame m_info_tvalid stays high until the last beat is taken,
+  // and m_info_tuser marks the first beat alone.
   always @(posedge clk) begin
     if (rst) begin
       in_frame <= 1'b0;
       frame_beats_seen <= 0;
     end else if (setup_done && !finished) begin
       if (in_frame && !m_info_tvalid) fail("m_info_tvalid fell inside a frame");
+      if (m_info_tvalid && m_info_tuser !== (frame_beats_seen == 0)) begin
+        fail($sformatf("m_info_tuser %b on beat %0d of a frame", m_info_tuser, frame_beats_seen));
+      end
       if (m_info_tvalid && m_info_tready) begin
         if (m_info_tlast) begin
           if (frame_beats_seen + 1 != InfoBeats) begin
