@@ -21,6 +21,7 @@ module nyk_dm #(
     output wire                   m_info_tvalid,
     input  wire                   m_info_tready,
     output wire                   m_info_tlast,
+    output wire                   m_info_tuser,
 
     // INFORMATION FROM THE CODEC
     input wire [ `NYK_INFO_W-1:0] s_info_tdata,
@@ -141,6 +142,7 @@ module nyk_dm #(
       .m_info_tvalid  (m_info_tvalid),
       .m_info_tready  (m_info_tready),
       .m_info_tlast   (m_info_tlast),
+      .m_info_tuser   (m_info_tuser),
       .tx_frame_sent  (tx_frame_sent),
       .tx_frame_shaped(tx_frame_shaped)
   );

@@ -79,13 +79,16 @@ module nyk_dm_deframe #(
   reg [BLOCK_W-1:0] blocks_reg;
 
   wire live_beat = s_info_tvalid & ~rst & ~discard_reg;
+  wire idle_cycle = ~s_info_tvalid & ~rst;
   wire first_beat = live_beat & ~in_frame_reg;
   wire [BEAT_W-1:0] beat_index = in_frame_reg ? beat_reg : {BEAT_W{1'b0}};
   wire at_last_beat = beat_index == LAST_BEAT;
   wire ends_good = live_beat & at_last_beat & s_info_tlast;
   wire ends_early = live_beat & ~at_last_beat & s_info_tlast;
   wire ends_missing = live_beat & at_last_beat & ~s_info_tlast;
-  wire frame_end = ends_good | ends_early | ends_missing;
+  wire ends_gap = idle_cycle & in_frame_reg;
+  wire ends_error = ends_early | ends_missing | ends_gap;
+  wire frame_end = ends_good | ends_error;
 
   // Both buffers can only be held when frames come closer than the codec's
   // release rule allows. Such a frame is dropped as a framing error.
@@ -134,7 +137,10 @@ module nyk_dm_deframe #(
       buffer_reg   <= 1'b0;
       weight_reg   <= {WEIGHT_W{1'b0}};
     end else begin
-      if (s_info_tvalid & discard_reg & s_info_tlast) discard_reg <= 1'b0;
+      // The codec never pauses inside a frame, so a cycle without a beat
+      // ends a frame or a discard, and the next beat begins a frame.
+      if (discard_reg & (s_info_tlast | ~s_info_tvalid)) discard_reg <= 1'b0;
+      if (ends_gap) in_frame_reg <= 1'b0;
       if (live_beat) begin
         in_frame_reg <= ~frame_end;
         discard_reg  <= ends_missing;
@@ -151,8 +157,8 @@ module nyk_dm_deframe #(
 
   // BUFFERS
   // A buffer is held from its frame's first beat to its packet's last beat,
-  // or to the beat that ends it with a framing error. Pending marks a frame
-  // that ended well and whose packet is still to leave.
+  // or to the beat or gap that ends it with a framing error. Pending marks a
+  // frame that ended well and whose packet is still to leave.
   reg  busy_reg;
   wire take_buffer = first_beat & rx_enable & buffer_open;
 
@@ -167,9 +173,9 @@ module nyk_dm_deframe #(
         pending_reg[buffer_index] <= 1'b0;
       end
       if (take_buffer) held_reg[buffer_pick] <= 1'b1;
-      if (stored_beat & (ends_early | ends_missing)) held_reg[frame_buffer_now] <= 1'b0;
+      if (frame_stored & ends_error) held_reg[frame_buffer_now] <= 1'b0;
       if (ends_good & frame_stored) pending_reg[frame_buffer_now] <= 1'b1;
-      if (live_beat & frame_enabled) busy_reg <= ~frame_end;
+      if ((live_beat | ends_gap) & frame_enabled) busy_reg <= ~frame_end;
     end
   end
 
@@ -329,7 +335,7 @@ module nyk_dm_deframe #(
       frame_valid_reg <= 1'b0;
     end else begin
       store_valid_reg <= take_buffer;
-      abort_valid_reg <= stored_beat & (ends_early | ends_missing);
+      abort_valid_reg <= frame_stored & ends_error;
       frame_valid_reg <= stored_beat & ends_good;
     end
   end

@@ -20,6 +20,7 @@ module nyk_dm_frame #(
     output wire                        m_info_tvalid,
     input  wire                        m_info_tready,
     output wire                        m_info_tlast,
+    output wire                        m_info_tuser,
     // Registers
     output wire                        tx_frame_sent,
     output wire                        tx_frame_shaped
@@ -213,12 +214,15 @@ module nyk_dm_frame #(
   reg out_valid_reg;
   reg [BEAT_W-1:0] out_data_reg;
   reg out_last_reg;
+  reg out_first_reg;
   reg skid_valid_reg;
   reg [BEAT_W-1:0] skid_data_reg;
   reg skid_last_reg;
+  reg skid_first_reg;
   reg return_valid_reg;
   reg return_block_reg;
   reg return_last_reg;
+  reg return_first_reg;
 
   assign out_pop  = out_valid_reg && m_info_tready;
   assign out_last = out_last_reg;
@@ -262,6 +266,7 @@ module nyk_dm_frame #(
     if (read_issue) begin
       return_block_reg <= read_block;
       return_last_reg  <= read_last;
+      return_first_reg <= read_beat_reg == {BEAT_INDEX_W{1'b0}};
     end
   end
 
@@ -284,22 +289,26 @@ module nyk_dm_frame #(
   always @(posedge clk) begin
     if (!out_valid_reg || out_pop) begin
       if (skid_valid_reg) begin
-        out_data_reg <= skid_data_reg;
-        out_last_reg <= skid_last_reg;
+        out_data_reg  <= skid_data_reg;
+        out_last_reg  <= skid_last_reg;
+        out_first_reg <= skid_first_reg;
       end else begin
-        out_data_reg <= return_data;
-        out_last_reg <= return_last_reg;
+        out_data_reg  <= return_data;
+        out_last_reg  <= return_last_reg;
+        out_first_reg <= return_first_reg;
       end
     end
     if (return_valid_reg && (skid_valid_reg || (out_valid_reg && !out_pop))) begin
-      skid_data_reg <= return_data;
-      skid_last_reg <= return_last_reg;
+      skid_data_reg  <= return_data;
+      skid_last_reg  <= return_last_reg;
+      skid_first_reg <= return_first_reg;
     end
   end
 
   assign m_info_tdata = out_data_reg;
   assign m_info_tvalid = out_valid_reg && !rst;
   assign m_info_tlast = out_last_reg && out_valid_reg;
+  assign m_info_tuser = out_first_reg && m_info_tvalid;
 
   // REGISTERS
   assign tx_frame_sent = frame_sent;
