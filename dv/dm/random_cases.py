@@ -13,7 +13,7 @@ def period(rate):
     return 456 + 16 * rate
 
 
-def random_case(seed):
+def random_case(seed, gaps=False):
     rng = random.Random(seed)
     lift = rng.choice([32, 256, 256])
     top = lift // 4
@@ -80,17 +80,61 @@ def random_case(seed):
     if rng.random() < 0.4:
         case["rst"] = [[rng.randint(2000, cycles - 1000), rng.randint(1, 4)]]
         case["firmware"] = {"first_access": 1}
+    if gaps:
+        add_gaps(case, random.Random(seed * 7 + 5))
     return case
+
+
+def add_gaps(case, rng):
+    """Valid gaps inside receive frames and discards, an ignored stretch and resets inside frames.
+
+    The draws come from their own generator, so the rest of the case is the
+    one written without gaps.
+    """
+    case["generated_by"] = "dv/dm/random_cases.py --gaps"
+    beats = 24 * case["lift"] // 64
+    for item in case["rx"]:
+        framing = item.get("framing", "none")
+        if framing == "none" and rng.random() < 0.15:
+            item["framing"] = framing = rng.choice(["missing", "long"])
+            if framing == "long":
+                item["extra"] = rng.randint(1, 8)
+                item["tlast"] = rng.choice([0, 1])
+        count = {"early": item.get("position", 0) + 1,
+                 "long": beats + item.get("extra", 5)}.get(framing, beats)
+        if count > 1 and rng.random() < 0.35:
+            places = sorted(rng.sample(range(1, count), min(rng.randint(1, 2), count - 1)))
+            item["gaps"] = [[k, rng.randint(1, 6)] for k in places]
+
+    # RX_ENABLE low over a stretch of frames
+    cycles = case["cycles"]
+    off = rng.randint(1500, cycles - 3000)
+    case["fw"] += [[off, "write", "CONTROL", "1"],
+                   [off + rng.randint(400, 1500), "write", "CONTROL", "3"]]
+    case["fw"].sort(key=lambda op: op[0])
+
+    # A reset at a cycle and one inside a frame on m_info, each followed by
+    # the receiver's composition, because a frame matched at W >= 1 and
+    # received at the reset value W = 0 cannot be flagged.
+    case["rst"] = sorted([[rng.randint(2000, cycles - 2500), rng.randint(1, 4)],
+                          [rng.randint(2000, cycles - 2500), rng.randint(1, 4),
+                           rng.randint(1, beats - 2)]])
+    receiver = next(op[3] for op in case["fw"] if op[2] == "RX_COMPOSITION")
+    case["firmware"] = {"first_access": 1, "first_write_address": "RX_COMPOSITION",
+                        "first_write_data": receiver, "first_read_address": "STATUS"}
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("seeds", nargs="+", type=int)
+    parser.add_argument("--gaps", action="store_true",
+                        help="add valid gaps in receive frames, an ignored stretch and resets "
+                             "inside frames")
     args = parser.parse_args()
     for seed in args.seeds:
         path = os.path.join(CASES, f"dm_random_{seed}.json")
         with open(path, "w") as handle:
-            json.dump(random_case(seed), handle, indent=1)
+            json.dump(random_case(seed, args.gaps), handle, indent=1)
             handle.write("\n")
         print(path)
     return 0

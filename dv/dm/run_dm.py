@@ -271,6 +271,8 @@ def receive_schedule(case, lift, path):
             count = beats + item.get("extra", 5)
             words += [rng.getrandbits(64) for _ in range(count - beats)]
         gaps = item.get("gaps", [])
+        if any(not 0 < k < count or length < 1 for k, length in gaps):
+            raise ValueError(f"gaps {gaps} fall outside a frame of {count} beats")
         span = count + sum(length for _, length in gaps)
         if "at" in item:
             first = item["at"]
@@ -285,7 +287,7 @@ def receive_schedule(case, lift, path):
         gap_at = dict(gaps)
         for k in range(count):
             cycle += gap_at.get(k, 0)
-            if error == "missing":
+            if error == "missing" or (error == "long" and not item.get("tlast", 1)):
                 last = 0
             else:
                 last = int(k == count - 1)
@@ -326,8 +328,8 @@ def scenario_lines(case, registers, run_dir, lift):
         lines.append(f"fw.{key} {value}")
     for operation in firmware_operations(case, registers):
         lines.append("fw " + " ".join(str(f) for f in operation))
-    for cycle, length in case.get("rst", []):
-        lines.append(f"rst {cycle} {length}")
+    for item in case.get("rst", []):
+        lines.append("rst " + " ".join(str(value) for value in item))
     if "system" in case:
         lines += system_lines(case, lift)
     return lines
