@@ -13,6 +13,7 @@ module nyk_dm_checker #(
     input logic                      m_info_tvalid,
     input logic                      m_info_tready,
     input logic                      m_info_tlast,
+    input logic                      m_info_tuser,
     input logic                      s_info_tvalid,
     input logic                      s_info_tlast,
     input logic [   `NYK_INFO_W-1:0] m_data_tdata,
@@ -362,10 +363,11 @@ module nyk_dm_checker #(
 
   // RECEIVE FRAMES
   // The checker follows the framing rules on s_info: a frame of exactly
-  // FRAME_BEATS beats with tlast on the last, begun with RX_ENABLE while
-  // fewer than two frames are held, gives a packet whose last beat comes
-  // LATENCY cycles after the frame's last beat. A frame is held from its
-  // first beat to its packet's last beat or its framing error, inclusive.
+  // FRAME_BEATS beats in consecutive cycles with tlast on the last, begun
+  // with RX_ENABLE while fewer than two frames are held, gives a packet whose
+  // last beat comes LATENCY cycles after the frame's last beat. A cycle
+  // without a beat ends a frame or a discard. A frame is held from its first
+  // beat to its packet's last beat or its framing error, inclusive.
   int rx_beat;
   int rx_held;
   logic rx_error_end;
@@ -382,10 +384,10 @@ module nyk_dm_checker #(
   logic rx_frame_end;
   assign rx_take = rx_first && rx_enable && (rx_held < 2);
   assign rx_frame_taken = rx_first ? rx_take : rx_taken;
-  assign rx_frame_end = s_info_tvalid && !rx_discard &&
-      (s_info_tlast || (rx_beat == FRAME_BEATS - 1));
-  assign rx_good_end = rx_frame_end && s_info_tlast && (rx_beat == FRAME_BEATS - 1) &&
-      rx_frame_taken;
+  assign rx_frame_end = s_info_tvalid ? !rx_discard &&
+      (s_info_tlast || (rx_beat == FRAME_BEATS - 1)) : rx_beat != 0;
+  assign rx_good_end = rx_frame_end && s_info_tvalid && s_info_tlast &&
+      (rx_beat == FRAME_BEATS - 1) && rx_frame_taken;
   assign rx_error_end = rx_frame_end && rx_frame_taken && !rx_good_end;
 
   always_ff @(posedge clk) begin
@@ -416,6 +418,9 @@ module nyk_dm_checker #(
             rx_beat <= rx_beat + 1;
           end
         end
+      end else begin
+        rx_beat    <= 0;
+        rx_discard <= 1'b0;
       end
     end
   end
@@ -470,5 +475,12 @@ module nyk_dm_checker #(
   )) frame_valid |-> ((rx_write != rx_read) && frame_weight == rx_queue[rx_read]) ||
       ((rx_write == rx_read) && rx_good_end && frame_weight == rx_good_weight))
   else $error("a received frame's descriptor has another W than its first beat's");
+
+  // START MARK ON M_INFO
+  a_m_info_first :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) m_info_tuser == (m_info_tvalid && info_beat == 0))
+  else $error("m_info_tuser is not high on exactly the first beat of a frame");
 
 endmodule
