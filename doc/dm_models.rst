@@ -83,23 +83,40 @@ files into these dicts. The result holds:
 
 * ``m_data_tvalid``, ``m_data_tlast``, ``m_data_tuser``, ``m_data_tdata`` and
   ``irq`` per cycle,
+* ``m_info_tuser`` per cycle, the start mark expected in every cycle in which
+  ``m_info_tvalid`` is high,
 * ``irq_status`` and ``status`` (the STATUS value) per cycle,
 * ``responses``, one per transfer: ``(rdata, rresp)`` for a read, the response
   for a write, ``None`` when a reset swallows it,
 * ``counter_history`` and ``live_counters``,
 * ``rx_frames`` with their packets, guard flags and block errors,
 * ``tx_frames`` with the W found for each frame on ``m_info``, and
-  ``tx_errors``, the transmit faults as (cycle, text).
+  ``tx_errors``, the transmit faults as (cycle, text),
+* ``tx_cut``, the frames on ``m_info`` that a reset cut after some of their
+  beats were taken, as (first reset cycle, beats taken).
 
-The receive direction follows from the inputs alone. The transmit direction
-leaves its timing to the design, so the model takes ``s_data_tready`` and the
-``m_info`` handshakes from the trace and checks what they carry. The client
-stream is the bits taken on ``s_data``, and each frame on ``m_info`` must be
-the matcher's frame of the next D(W) stream bits. Its W must be a value that
-TX_COMPOSITION held with TX_ENABLE set in some cycle between the take of the
-frame's first client bit and the cycle before its first beat was offered,
-with these cycles nondecreasing from frame to frame. TX_FRAMES, TX_BLOCKS and TX_UNDERRUNS are counted from the
-traced handshakes.
+The receive direction follows from the inputs alone. The model walks the
+valid beats of each stretch between resets. A frame ends at a beat with
+``s_info_tlast``, at its 24Z/64th beat or in the first cycle without
+``s_info_tvalid``, and only the frame that ends with ``tlast`` on its last
+beat can give a packet. A frame whose last beat lacks ``tlast`` starts a
+discard, which ends after the next beat with ``tlast`` or at the next cycle
+without a beat. A frame begun while RX_ENABLE is 0 goes through the same
+steps but gives no packet, count or event. A frame still open when reset
+rises is dropped without a count, and its remaining beats after reset begin
+a new frame.
+
+The transmit direction leaves its timing to the design, so the model takes
+``s_data_tready`` and the ``m_info`` handshakes from the trace and checks what
+they carry. The client stream is the bits taken on ``s_data``, and each frame
+on ``m_info`` must be the matcher's frame of the next D(W) stream bits. Its W
+must be a value that TX_COMPOSITION held with TX_ENABLE set in some cycle
+between the take of the frame's first client bit and the cycle before its
+first beat was offered, with these cycles nondecreasing from frame to frame.
+TX_FRAMES, TX_BLOCKS and TX_UNDERRUNS are counted from the traced handshakes.
+The start mark is expected in a cycle with ``m_info_tvalid`` high exactly when
+no beat of the current frame has been taken since the previous frame's last
+beat or since reset.
 
 Readings of the specification
 -----------------------------
@@ -113,6 +130,12 @@ Where the specification leaves a choice open, the model takes these readings:
   takes its place in the guard and holds RX_BUSY up to its last beat.
 * A packet cut by a reset shows its beats before the reset and is not
   counted.
+* A frame that a gap ends holds RX_BUSY up to and including the cycle
+  without a beat, which is the cycle of its framing error.
+* A third frame that a gap ends is counted once, in the cycle without a
+  beat, because it ends there.
+* ``m_info_tuser`` is checked only while ``m_info_tvalid`` is high, since the
+  specification gives no value for it otherwise.
 
 Tests
 -----
@@ -150,3 +173,21 @@ under ``model/tests/run.py`` and are listed in ``dv/tests/suite.d/dm_model.txt``
        frame in flight, the guard, RX_ENABLE, registers, counters, reset and
        the transmit check on
        hand-built traces, with expected values from the stimulus
+   * - ``dm_model_gaps``
+     - Gaps after the first beat, in the middle and before the last beat
+       each give two framing errors, in the gap cycle and at the early
+       ``tlast``, with the event, ``irq`` and RX_BUSY cycles
+   * - ``dm_model_gap_discard``
+     - The discard after a frame without ``tlast`` ends at a gap or at
+       ``tlast``, so the next frame gives its packet
+   * - ``dm_model_gap_ignored``
+     - Ignored frames with gaps and without ``tlast`` count nothing and
+       leave STATUS, and the part after a gap that begins with RX_ENABLE
+       set counts
+   * - ``dm_model_reset_receive``
+     - A reset inside a received frame loses it, and its remaining beats
+       give one framing error
+   * - ``dm_model_start_mark``
+     - The start mark on the first beat of each frame while it waits for
+       ``m_info_tready``, on the frame after a back-to-back one and on the
+       first frame after a reset that cut one
