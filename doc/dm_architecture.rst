@@ -54,6 +54,16 @@ they leave the matcher, and a frame whose last block and last raw beat are
 written is offered to the codec, oldest first, under ``m_info_tready``. A
 buffer is granted again to ``nyk_dm_in`` once its last beat has been taken.
 
+The read-out issues one store read a cycle and keeps a skid register behind
+the output register, so a frame once started leaves without a gap. Each beat
+carries two flags with its data through the return, skid and output
+registers: its frame's first beat, set when the read address is beat 0, and
+its last beat. ``m_info_tuser`` is the first-beat flag and ``m_info_tlast``
+the last-beat flag of the output register, both low while ``m_info_tvalid``
+is low. After a reset the first read is beat 0 of a buffer, so the first
+frame offered carries the start mark even when the codec still holds the cut
+frame.
+
 The raw beats and the blocks are written into two stores, because the raw
 beats of one frame and the blocks of the same or the other frame can arrive
 in the same cycle and a store has one write port. The raw store holds both
@@ -78,6 +88,29 @@ the beats into one of two frame buffers and hands each block to the dematcher
 as soon as its N bits are in (two beats at Z = 256). At a frame's last beat it
 passes the frame's descriptor (W, guard flag, rate, uncorrectable flag) to
 ``nyk_dm_out``, or a framing error that discards it.
+
+A frame ends in one of four ways, and every one but the first is a framing
+error:
+
+* its last beat with ``s_info_tlast``,
+* ``s_info_tlast`` on an earlier beat,
+* its last beat without ``s_info_tlast``, after which the deframer discards
+  beats up to the next ``s_info_tlast`` or the next cycle without a beat,
+* a cycle without ``s_info_tvalid`` before its last beat.
+
+The last case has no beat, so the frame's buffer, its block count for
+``abort_valid`` and ``rx_framing_error`` are taken from the frame registers in
+that cycle. The gap also clears the discard, and the next beat begins a frame.
+A frame begun with RX_ENABLE low runs through the same states and reports
+nothing.
+
+At LIFT = 32 and 64 several blocks share a beat, and the beats of the block
+region wait in a queue while the blocks leave one a cycle. The queue holds
+one frame's block region and relies on the codec's spacing of 200 cycles
+between the last beats of two frames, which keeps two block regions apart.
+At LIFT = 32 (a queue of eight beats for a block region of seven) frames that
+end closer together, such as the two halves of a frame split by a short gap,
+can overrun it and corrupt the blocks of the later frame.
 
 ``nyk_dm_dematch`` holds RX_LANES lanes of RX_INTERLEAVE blocks each, behind
 a queue of four blocks with no ready. Its loop is the matcher's without the
@@ -159,7 +192,8 @@ Every frame that the deframer stores is announced with ``store_valid``, and
 the output unit keeps a queue of up to four result groups, one per shaped
 frame, so it knows the slot and k(W) of each result before it arrives. A frame
 that ends in a framing error can already have blocks in the dematcher. The
-deframer frees its buffer at that beat and reports the number of blocks with
+deframer frees its buffer in the cycle that ends the frame and reports the
+number of blocks with
 ``abort_valid``, and the output unit drops that many results. Such results can
 arrive after the next frame has taken the buffer, and they neither write its
 weight errors nor outlast its own results, which come after them.
@@ -287,8 +321,9 @@ the top).
      - ``store_valid`` with ``store_buffer``, ``store_weight`` (7) in the
        cycle after the first beat of a frame that is stored;
        ``abort_valid`` with ``abort_buffer``, ``abort_blocks`` (5, the blocks
-       already handed to the dematcher) in the cycle after the beat that ends a
-       stored frame with a framing error; ``frame_valid`` in the cycle after a
+       already handed to the dematcher) in the cycle after the beat or the
+       cycle without a beat that ends a stored frame with a framing error;
+       ``frame_valid`` in the cycle after a
        frame's last beat with ``frame_weight`` (7), ``frame_change``,
        ``frame_uncorrectable``, ``frame_rate`` (4), ``frame_buffer``;
        ``raw_read_*`` read port of the frame buffers (``raw_read_enable``,
@@ -321,7 +356,8 @@ The block handshake into the matcher is a transfer in the cycle in which
 codec's registers do, and sets an IRQ_STATUS bit at the end of the pulse's
 cycle. The pulses therefore come in the cycle that the Counters table of the
 interface specification names: ``rx_packet_*`` in the cycle of the packet's
-last beat and ``rx_framing_error`` in that of the beat that ends the frame.
+last beat and ``rx_framing_error`` in that of the beat, or of the cycle
+without a beat, that ends the frame.
 ``rx_frame_begin`` and ``rx_begin_weight`` come in the cycle of the frame's
 first beat on ``s_info``, so STATUS.RX_W holds the W from the next cycle.
 ``rx_busy`` is read as it is, so it must already be the level that
@@ -331,8 +367,9 @@ returns the response that the register decode gives.
 
 The checkers bound to the top (``dv/checkers/nyk_dm_checker.sv``) hold the
 concurrent assertions on every handshake, the weight of every matcher block,
-frame order, the fixed receive latency and the composition taking effect at a
-frame boundary.
+frame order, the start mark on ``m_info_tuser``, the fixed receive latency
+and the composition taking effect at a frame boundary. Their model of the
+receive frames follows the same gap rule as the deframer.
 
 Lane testbench
 --------------
