@@ -40,7 +40,6 @@ def frame_plan(rng, shape, count):
             "enable": rng.random() > 0.1,
             "weight": weight,
             "guard": rng.choice([0, 1, 2, 8, 15, rng.randint(0, 15)]),
-            "gappy": rng.random() < 0.25,
             "spacing": rng.choice([0, 1, 40, 200, 456, rng.randint(1, 700)]),  # before the first beat
             "reset": index == count // 2,
         }
@@ -54,8 +53,42 @@ def frame_plan(rng, shape, count):
         else:
             plan["length"] = shape.beats + rng.randint(1, 20)
             plan["last_at"] = plan["length"] - 1
+        # A gap splits the beats in two, each part a frame of its own
+        plan["split"] = None
+        if plan["length"] > 1 and not plan["reset"] and rng.random() < 0.25:
+            plan["split"] = rng.randint(1, plan["length"] - 1)
         plans.append(plan)
     return plans
+
+
+def gap_cases(rng, shape):
+    """Directed gaps: frames whose beats stop, a discard cut by a gap, an ignored frame cut short.
+
+    A case is a list of steps: ("settings", enable, weight), ("idle", cycles) and
+    ("beats", count, tlast on the last). Whole frames follow every case.
+    """
+    beats, block_beats = shape.beats, shape.block_beats
+    positions = sorted({1, 2, 3, block_beats - 1, block_beats, block_beats + 1, beats - 2, beats - 1})
+    whole = [("idle", 1), ("beats", beats, True), ("idle", 1), ("beats", beats, True)]
+    cases = []
+    for count in positions:
+        weight = rng.choice([0, 1, shape.n // 2, rng.randint(1, shape.n // 2)])
+        settings = ("settings", 1, weight)
+        # The rest of the frame after the gap is a frame of its own that ends early
+        cases.append([settings, ("beats", count, False), ("idle", 1),
+                      ("beats", beats - count, True)] + whole)
+        # The beats stop, as when the codec is reset alone
+        cases.append([settings, ("beats", count, False)] + whole)
+    # A gap in the discard after a frame without tlast, and a frame from the next beat
+    for weight in (0, rng.randint(1, shape.n // 2)):
+        for tail in (1, 200):
+            cases.append([("settings", 1, weight), ("beats", beats + tail, False), ("idle", 1),
+                          ("beats", beats, True)] + whole)
+    # An ignored frame cut short, then frames received whole
+    for count in (1, block_beats, beats - 1):
+        cases.append([("settings", 0, rng.randint(0, shape.n // 2)), ("beats", count, False),
+                      ("idle", 1), ("settings", 1, rng.randint(0, shape.n // 2))] + whole)
+    return cases
 
 
 def build(lift, seed, frames=40):
@@ -63,37 +96,65 @@ def build(lift, seed, frames=40):
     shape = Shape(lift)
     plans = frame_plan(rng, shape, frames)
     cycles = []
+    last_end = [-1000]
 
     def idle(count, settings):
         for _ in range(count):
             cycles.append(dict(settings, rst=0, valid=0, last=0, user=rng.getrandbits(9),
                                data=rng.getrandbits(64)))
 
+    def beats(count, last_at, settings, least_idle, moving=False):
+        """Beats in consecutive cycles after at least least_idle idle cycles.
+
+        The codec keeps the last beats of two frames at least 200 cycles apart.
+        The beats after a gap begin a frame, and it ends at the first of its
+        tlast, its last beat and the next gap, so its last beat is at
+        min(count, beats) - 1 when tlast is on the last beat or nowhere.
+        """
+        end = min(count, shape.beats) - 1
+        idle(max(least_idle, last_end[0] + 200 - (len(cycles) + end)), settings)
+        last_end[0] = len(cycles) + end
+        for beat in range(count):
+            current = dict(settings)
+            # Settings move inside the frame, which must not matter
+            if moving and beat > 0 and rng.random() < 0.1:
+                current = {"enable": rng.getrandbits(1), "weight": rng.randint(0, shape.n // 2),
+                           "guard": rng.getrandbits(4)}
+            cycles.append(dict(current, rst=0, valid=1, last=int(beat == last_at),
+                               user=rng.getrandbits(9), data=rng.getrandbits(64)))
+
     settings = {"enable": 1, "weight": 0, "guard": 8}
     for _ in range(3):
         cycles.append(dict(settings, rst=1, valid=0, last=0, user=0, data=0))
-    last_tlast = -1000
+    for case in gap_cases(rng, shape):
+        settings = {"enable": 1, "weight": 0, "guard": 0}
+        # Far apart, so that both buffers are free again
+        idle(700, settings)
+        for step in case:
+            if step[0] == "settings":
+                settings = {"enable": step[1], "weight": step[2], "guard": 0}
+            elif step[0] == "idle":
+                idle(step[1], settings)
+            else:
+                beats(step[1], step[1] - 1 if step[2] else None, settings, 0)
     for plan in plans:
         settings = {"enable": int(plan["enable"]), "weight": plan["weight"], "guard": plan["guard"]}
-        # The codec keeps the last beats of two frames at least 200 cycles apart
-        least = last_tlast + 200 - (len(cycles) + plan["length"] - 1)
-        idle(max(plan["spacing"], least), settings)
-        for beat in range(plan["length"]):
-            if plan["gappy"] and rng.random() < 0.3:
-                idle(rng.randint(1, 4), settings)
-            # Settings move inside the frame, which must not matter
-            moved = dict(settings)
-            if beat > 0 and rng.random() < 0.1:
-                moved = {"enable": rng.getrandbits(1), "weight": rng.randint(0, shape.n // 2),
-                         "guard": rng.getrandbits(4)}
-            cycles.append(dict(moved, rst=0, valid=1, last=int(beat == plan["last_at"]),
-                               user=rng.getrandbits(9), data=rng.getrandbits(64)))
-            if beat == plan["last_at"]:
-                last_tlast = len(cycles) - 1
-            if plan["reset"] and beat == plan["length"] // 3:
-                for _ in range(rng.randint(1, 3)):
-                    cycles.append(dict(settings, rst=1, valid=rng.getrandbits(1), last=0,
-                                       user=0, data=rng.getrandbits(64)))
+        if plan["split"]:
+            split = plan["split"]
+            beats(split, None, settings, plan["spacing"], moving=True)
+            beats(plan["length"] - split, plan["last_at"] - split, settings, 1, moving=True)
+        elif plan["reset"]:
+            # A reset inside the frame, with the rest of its beats after it
+            cut = plan["length"] // 3 + 1
+            beats(cut, None, settings, plan["spacing"], moving=True)
+            for _ in range(rng.randint(1, 3)):
+                cycles.append(dict(settings, rst=1, valid=rng.getrandbits(1), last=0, user=0,
+                                   data=rng.getrandbits(64)))
+            for beat in range(cut, plan["length"]):
+                cycles.append(dict(settings, rst=0, valid=1, last=int(beat == plan["last_at"]),
+                                   user=rng.getrandbits(9), data=rng.getrandbits(64)))
+        else:
+            beats(plan["length"], plan["last_at"], settings, plan["spacing"], moving=True)
     idle(600, settings)
     return shape, cycles, rng
 
@@ -106,7 +167,8 @@ class Reference:
     def __init__(self, shape):
         self.shape = shape
         self.memory = {}
-        self.stats = {"overflow": 0, "ignored": 0, "change": 0}
+        self.stats = {"overflow": 0, "ignored": 0, "change": 0, "gap_errors": 0, "gap_aborts": 0,
+                      "gap_ignored": 0, "gap_discards": 0}
         self.reset()
 
     def reset(self):
@@ -143,6 +205,12 @@ class Reference:
             self.held[free] = False
             self.pending[free] = False
         if not inp["valid"]:
+            # A cycle without a beat ends the frame or the discard in progress
+            if self.discard:
+                self.stats["gap_discards"] += 1
+                self.discard = False
+            if self.in_frame:
+                self.end_by_gap(now, later)
             return
         if self.discard:
             if inp["last"]:
@@ -199,6 +267,20 @@ class Reference:
         elif frame["stored"]:
             # A frame with a framing error gives its buffer back at its end
             self.held[frame["buffer"]] = False
+            later.update(abort_valid=1, abort_buffer=frame["buffer"], abort_blocks=frame["blocks"])
+
+    def end_by_gap(self, now, later):
+        frame = self.frame
+        self.in_frame = False
+        self.busy = False
+        if frame["enabled"]:
+            now["rx_framing_error"] = 1
+            self.stats["gap_errors"] += 1
+        else:
+            self.stats["gap_ignored"] += 1
+        if frame["stored"]:
+            self.held[frame["buffer"]] = False
+            self.stats["gap_aborts"] += 1
             later.update(abort_valid=1, abort_buffer=frame["buffer"], abort_blocks=frame["blocks"])
 
     def blocks(self, frame, index, data, later):
@@ -305,6 +387,9 @@ def check(trace_lines, expected):
         seen["aborts"] += got["abort_valid"]
         seen["framing"] += got["rx_framing_error"]
     seen.update({"expected_" + name: value for name, value in expected["stats"].items()})
+    for name in ("gap_errors", "gap_aborts", "gap_ignored", "gap_discards"):
+        if not expected["stats"][name]:
+            errors.append(f"the stimulus has no case of {name}")
     if rows != expected["cycles"]:
         errors.append(f"trace has {rows} cycles, stimulus {expected['cycles']}")
     return errors, seen

@@ -36,16 +36,32 @@ def build(lift, seed):
     history = [-10 ** 6, -10 ** 6]
     previous_weight = None
     guard_left = 0
-    stats = {"frames": 0, "close_pairs": 0, "weight_errors": 0, "framing_errors": 0}
+    stats = {"frames": 0, "close_pairs": 0, "weight_errors": 0, "framing_errors": 0, "gap_ends": 0}
+
+    def spaced(gap, end):
+        """Idle cycles so that beat end of the next beats is a frame's last beat in the codec's spacing."""
+        t_next = max(history[-1] + gap, history[-2] + 656)
+        idle(max(0, t_next - end - len(cycles)))
+
+    def begin(weight):
+        """The guard of the specification, stepped by every frame begun with RX_ENABLE set."""
+        nonlocal previous_weight, guard_left
+        if previous_weight is not None and weight != previous_weight:
+            guard_left = settings["guard"]
+        change = int(guard_left > 0)
+        guard_left = max(0, guard_left - 1)
+        previous_weight = weight
+        return change
+
     for index, weight in enumerate(frame_weights(rng, n // 2) * 2):
         # Back to back at 6/7, and now and then the second of two 200 apart
         gap = 200 if index % 3 == 1 else 456
-        t_next = max(history[-1] + gap, history[-2] + 656)
-        first = t_next - (beats - 1)
-        idle(max(0, first - len(cycles)))
         settings["weight"] = weight
         settings["guard"] = rng.choice([0, 2, 8])
         early = index % 11 == 5
+        # A frame whose beats stop, and one split by a gap into two frames
+        cut = index % 11 == 8
+        split = index % 11 == 2
         size = model.payload_size(weight, lift)
         client = np.array([rng.getrandbits(1) for _ in range(size)], dtype=np.uint8)
         if rng.random() < 0.15:
@@ -57,20 +73,39 @@ def build(lift, seed):
             info[position] ^= 1
         words = model.bits_to_beats(info)
         user = rng.getrandbits(9)
-        length = rng.randint(beats // 3, beats - 1) if early else beats
-        for beat in range(length):
-            cycles.append(dict(settings, rst=0, valid=1, last=int(beat == length - 1), user=user,
-                               data=words[beat]))
+        if early:
+            length = rng.randint(beats // 3, beats - 1)
+        elif cut:
+            length = rng.randint(1, beats - 1)
+        else:
+            length = beats
+        first_part = rng.randint(1, beats - 1) if split else length
+        spaced(gap, first_part - 1)
+        for beat in range(first_part):
+            cycles.append(dict(settings, rst=0, valid=1, last=int(beat == length - 1 and not cut),
+                               user=user, data=words[beat]))
         t = len(cycles) - 1
         history = [history[-1], t]
         stats["frames"] += 1
         stats["close_pairs"] += int(gap == 200)
-        # Guard of the spec: frames begun with RX_ENABLE set
-        if previous_weight is not None and weight != previous_weight:
-            guard_left = settings["guard"]
-        change = int(guard_left > 0)
-        guard_left = max(0, guard_left - 1)
-        previous_weight = weight
+        change = begin(weight)
+        if cut or split:
+            # The first cycle without a beat ends the frame
+            expected.setdefault(t + 1, {})["framing_error"] = 1
+            stats["framing_errors"] += 1
+            stats["gap_ends"] += 1
+        if split:
+            spaced(200, length - first_part - 1)
+            for beat in range(first_part, length):
+                cycles.append(dict(settings, rst=0, valid=1, last=int(beat == length - 1), user=user,
+                                   data=words[beat]))
+            t = len(cycles) - 1
+            history = [history[-1], t]
+            begin(weight)
+            expected.setdefault(t, {})["framing_error"] = 1
+            stats["framing_errors"] += 1
+        if cut or split:
+            continue
         if early:
             expected.setdefault(t, {})["framing_error"] = 1
             stats["framing_errors"] += 1
@@ -131,4 +166,6 @@ def check(trace_lines, expected):
     if rows != expected["cycles"]:
         errors.append(f"trace has {rows} cycles, stimulus {expected['cycles']}")
     seen.update({"expected_" + name: value for name, value in expected["stats"].items()})
+    if not expected["stats"]["gap_ends"]:
+        errors.append("the stimulus has no frame that ends at a gap")
     return errors, seen
