@@ -108,9 +108,8 @@ At LIFT = 32 and 64 several blocks share a beat, and the beats of the block
 region wait in a queue while the blocks leave one a cycle. The queue holds
 one frame's block region and relies on the codec's spacing of 200 cycles
 between the last beats of two frames, which keeps two block regions apart.
-At LIFT = 32 (a queue of eight beats for a block region of seven) frames that
-end closer together, such as the two halves of a frame split by a short gap,
-can overrun it and corrupt the blocks of the later frame.
+Frames that end closer together, such as the two halves of a frame split by
+a short gap, can overrun it and corrupt the blocks of the later frame.
 
 ``nyk_dm_dematch`` holds RX_LANES lanes of RX_INTERLEAVE blocks each, behind
 a queue of four blocks with no ready. Its loop is the matcher's without the
