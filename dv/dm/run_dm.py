@@ -265,7 +265,7 @@ def receive_schedule(case, lift, path):
             words.append(word)
         count = beats
         error = item.get("framing", "none")
-        if error == "early":
+        if error in ("early", "cut"):
             count = item.get("position", beats // 2) + 1
         elif error == "long":
             count = beats + item.get("extra", 5)
@@ -287,7 +287,7 @@ def receive_schedule(case, lift, path):
         gap_at = dict(gaps)
         for k in range(count):
             cycle += gap_at.get(k, 0)
-            if error == "missing" or (error == "long" and not item.get("tlast", 1)):
+            if error in ("missing", "cut") or (error == "long" and not item.get("tlast", 1)):
                 last = 0
             else:
                 last = int(k == count - 1)
