@@ -93,6 +93,7 @@ def add_gaps(case, rng):
     """
     case["generated_by"] = "dv/dm/random_cases.py --gaps"
     beats = 24 * case["lift"] // 64
+    added = 0
     for item in case["rx"]:
         framing = item.get("framing", "none")
         if framing == "none" and rng.random() < 0.15:
@@ -102,9 +103,20 @@ def add_gaps(case, rng):
                 item["tlast"] = rng.choice([0, 1])
         count = {"early": item.get("position", 0) + 1,
                  "long": beats + item.get("extra", 5)}.get(framing, beats)
+
+        # A long frame ends at its last beat, before its extra beats
+        if framing == "long" and "spacing" in item:
+            item["spacing"] += count - beats
+        # Each part of a split burst is a frame of its own and must keep the
+        # codec's spacing, so a gap lasts at least 656 cycles and the burst
+        # moves away from the frame before it by as much.
         if count > 1 and rng.random() < 0.35:
-            places = sorted(rng.sample(range(1, count), min(rng.randint(1, 2), count - 1)))
-            item["gaps"] = [[k, rng.randint(1, 6)] for k in places]
+            length = rng.randint(656, 700)
+            item["gaps"] = [[rng.randint(1, count - 1), length]]
+            if "spacing" in item:
+                item["spacing"] += length + 656
+                added += length + 656
+    case["cycles"] += added
 
     # RX_ENABLE low over a stretch of frames
     cycles = case["cycles"]

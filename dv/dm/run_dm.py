@@ -295,10 +295,49 @@ def receive_schedule(case, lift, path):
             lines.append(f"{cycle} {words[k]:016x} {last} {user:03x}")
             cycle += 1
         previous_last = cycle - 1
+    check_spacing(lines, beats)
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + ("\n" if lines else ""))
     with open(os.path.join(os.path.dirname(path), "rx_frames.json"), "w") as handle:
         json.dump(meta, handle)
+
+
+def check_spacing(lines, beats):
+    """Refuse a schedule whose frames, as the block sees them, break the codec's spacing.
+
+    A gap splits a burst into two frames, so each part must keep 200 cycles to
+    its neighbours and 656 to the frames two away, as whole frames do.
+    """
+    ends = []
+    count = 0
+    discarding = False
+    previous = None
+    for line in lines:
+        cycle, _, last, _ = line.split()
+        cycle, last = int(cycle), last == "1"
+        if previous is not None and cycle > previous + 1:
+            if count:
+                ends.append(previous)
+            count = 0
+            discarding = False
+        previous = cycle
+        if discarding:
+            discarding = not last
+            continue
+        count += 1
+        if last or count == beats:
+            ends.append(cycle)
+            discarding = not last
+            count = 0
+    if count:
+        ends.append(previous)
+    for first, second in zip(ends, ends[1:]):
+        if second - first < 200:
+            raise ValueError(f"receive frames end in {first} and {second}, closer than 200 cycles")
+    for first, third in zip(ends, ends[2:]):
+        if third - first < 656:
+            raise ValueError(f"receive frames end in {first} and two frames later in {third}, "
+                             f"closer than 656 cycles")
 
 
 # SCENARIO
