@@ -106,10 +106,15 @@ nothing.
 
 At LIFT = 32 and 64 several blocks share a beat, and the beats of the block
 region wait in a queue while the blocks leave one a cycle. The queue holds
-one frame's block region and relies on the codec's spacing of 200 cycles
-between the last beats of two frames, which keeps two block regions apart.
-Frames that end closer together, such as the two halves of a frame split by
-a short gap, can overrun it and corrupt the blocks of the later frame.
+one frame's block region.
+
+Both this queue and the dematcher's slots (see Sizing) rely on the codec's
+spacing of 200 cycles between the last beats of two frames. The two halves of
+a burst split by a gap are two frames, so a split with less than 200 cycles
+between their last beats breaks that spacing. Such traffic can overrun the
+queue or the slots, and then blocks are lost and the packets of the next
+frames carry wrong bits without a flag. A burst that stops, as when the codec
+is reset alone, adds no frame and keeps the spacing.
 
 ``nyk_dm_dematch`` holds RX_LANES lanes of RX_INTERLEAVE blocks each, behind
 a queue of four blocks with no ready. Its loop is the matcher's without the
