@@ -26,13 +26,22 @@ The block bench models what sits around the block:
   are placed by the cycle of their first beat or by the distance between
   last beats (456 at 6/7, 584 at 2/3, 200 after a rate step). The schedule
   also sets the rate, iterations and uncorrectable flag in ``s_info_tuser``,
-  early, missing and late ``tlast`` and gaps inside a burst. Between beats
-  the data, ``tlast`` and ``tuser`` lines carry noise.
+  early, missing and late ``tlast``, extra beats with or without ``tlast``,
+  bursts that stop without ``tlast`` as when the codec is reset, and cycles
+  without valid before any beat of a burst after its first.
+  Between beats the data, ``tlast`` and ``tuser`` lines carry noise.
+  A gap splits a burst into two frames, and the block relies on the codec's
+  spacing for every frame it sees. The schedule is therefore refused when
+  any two frames, the parts of a split burst included, end less than 200
+  cycles apart or less than 656 cycles from the frame two later, so a gap
+  inside a burst lasts at least 200 cycles less the beats after it.
 * A firmware model on AXI4-Lite with random delays between the channels, or
   accesses placed on an exact cycle, at any time in traffic. Case files name
   registers through ``sw/nyk_dm_regs.h``.
 * Resets in traffic of any length. The last reset cycle can present a write
-  and a read, so both are taken in the first cycle after reset.
+  and a read, so both are taken in the first cycle after reset. A reset can
+  also wait from its cycle until a given number of beats of a frame on
+  ``m_info`` have been taken, so that it cuts that frame.
 
 Every run writes ``dm_in.trc`` (every input), ``dm_out.trc`` (every output)
 and ``dm_axi.trc`` (every AXI4-Lite transfer) to ``build/dm/runs/<case>``.
@@ -61,8 +70,9 @@ In the simulation:
   in the first cycle after reset.
 * ``m_data`` carries zero data, ``tlast`` and ``tuser`` while
   ``m_data_tvalid`` is low.
-* ``m_info`` holds its beat until it is taken, keeps ``tvalid`` high from a
-  frame's first beat to its last and has 24Z/64 beats a frame.
+* ``m_info`` holds its beat, ``tlast`` and ``tuser`` until the beat is
+  taken, keeps ``tvalid`` high from a frame's first beat to its last, has
+  24Z/64 beats a frame and has ``m_info_tuser`` on the first beat alone.
 * AXI4-Lite responses are held until taken, and an access unanswered for 256
   cycles fails.
 * A transmit direction that neither takes a client beat nor offers a frame
@@ -77,6 +87,9 @@ and the transmit handshakes and compares:
   at the specification's fixed latency after the frame's last beat.
 * ``irq`` in every cycle, and every write response, read value and read
   response.
+* ``m_info_tuser`` in every cycle with ``m_info_tvalid`` high, which must
+  mark the first beat of every frame, also while it waits for
+  ``m_info_tready`` and on the first frame after a reset that cut one.
 * Every frame on ``m_info``, which must be the matcher's output for the next
   client bits at a W that TX_COMPOSITION held in the window that the
   specification allows, with no client bit lost or repeated.
@@ -86,6 +99,12 @@ and the transmit handshakes and compares:
 Each case also states figures that its run must reach, such as the number
 of packets, flagged packets and framing errors, the latencies seen and the
 closest spacing of frames, so a run that does less than its case says fails.
+The figures of the receive framing are counted by the model from the traced
+inputs. They are the framing errors that a gap ends (``gap_framing_errors``),
+the ignored frames that a gap ends (``ignored_gap_frames``), the discards
+that a gap ends (``discards_ended_by_gap``), and the frames on ``s_info`` and
+``m_info`` that a reset cut (``rx_frames_cut_by_reset``,
+``tx_frames_cut_by_reset``).
 Packets on the port are paired with the model's frames in order, so that a
 packet out of place still gives its measured latency.
 
@@ -158,7 +177,38 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
        an access in the first cycle after it
      - Exactness
    * - dm_framing
-     - Early, missing and late ``tlast``, gaps inside a burst
+     - Early, missing and late ``tlast``, and a burst with two gaps of 300
+       cycles, which gives three framing errors
+     - Exactness
+   * - dm_rx_gap
+     - Gaps after the first beat, in the middle, before the last-but-one and
+       the last beat and two in one burst, with IRQ_STATUS cleared between
+       them and counter snapshots taken two cycles before, one cycle before
+       and in the cycle of a gap
+     - Exactness
+   * - dm_rx_gap_discard
+     - The discard after a missing ``tlast`` ended by the gap before the next
+       frame, extra beats ended by ``tlast``, by a gap and without ``tlast``,
+       and frames ignored with RX_ENABLE at 0 with gaps, a missing
+       ``tlast`` and extra beats, with RX_ENABLE set again inside a gap
+     - Exactness
+   * - dm_rx_gap_guard
+     - A change of W with GUARD 5, where the four parts of two bursts split
+       by gaps take guard places and an ignored frame takes none, so that
+       the fifth place falls on a whole frame
+     - Integrity
+   * - dm_rx_cut
+     - Bursts that stop after 1, 48 and 95 beats, and one while RX_ENABLE is
+       0, each followed by a whole frame 200 cycles later, then three bursts
+       that stop after a quiet stretch, with STATUS read exactly in the
+       cycle without a beat and in the cycle after it
+     - Exactness
+   * - dm_reset_mid_frame
+     - Resets that wait for 40 and 90 beats of a frame on ``m_info`` to be
+       taken, with ``m_info_tready`` at 70 %, resets after the first and the
+       50th beat of a received frame, and one reset that cuts a frame in
+       both directions, each with a write and a read in the first cycle
+       after it
      - Exactness
    * - dm_registers
      - Every register, strobes, refused values, read-only and unmapped
@@ -172,12 +222,19 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
    * - dm_random_301..303
      - Random cases on fixed seeds from ``dv/dm/random_cases.py``
      - Exactness, integrity
+   * - dm_random_304, dm_random_307
+     - Random cases from ``dv/dm/random_cases.py --gaps`` at LIFT 32 and
+       256, which add gaps inside frames and extra beats, a stretch with
+       RX_ENABLE at 0, a reset at a cycle and one inside a frame on
+       ``m_info``
+     - Exactness, integrity
    * - dm_corner_blocks_w11, _w37, _w64
      - Every block of every frame in both directions takes the input of
        the fewest or of the most doublings, from the model's search
      - Exactness
-   * - dm_second_registers, dm_second_reset_traffic, dm_second_z32_w3
-     - Three block cases in the four-state simulator from an unknown start
+   * - dm_second_registers, dm_second_reset_traffic, dm_second_z32_w3,
+       dm_second_reset_mid_frame
+     - Four block cases in the four-state simulator from an unknown start
      - Exactness
    * - dm_system_rate_steps
      - Shaped mode at W = 37, rates 2/3 to 6/7 and back in steps
@@ -270,6 +327,42 @@ minutes and 32.5 minutes of CPU with 8 jobs on a shared machine. The system
 bench's build, two codecs at LIFT = 256, is its longest step, about 7 to 9
 minutes there, so the suite is not within ten minutes of CPU. The suite now
 starts that build first, so that the block cases run beside it.
+
+After the start mark on ``m_info`` and the receive gap rule were merged, we
+ran the block cases again one at a time with ``python3 dv/dm/run_dm.py``,
+which is what ``make test-dm`` runs for each of them. All 40 block cases
+equal the model in every cycle of ``m_data``, ``irq`` and ``m_info_tuser`` and
+in every register access, with the bound checkers on, and the four
+dm_second cases pass in the four-state simulator. The new cases give these
+figures, all with the receive latency of 480 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - dm_rx_gap
+     - 13 framing errors, 7 of them in the cycle without a beat, and 6
+       packets. The snapshots two cycles and one cycle before a gap leave
+       its error out, and the one in the cycle of the gap takes it in.
+   * - dm_rx_gap_discard
+     - 8 framing errors, 5 discards ended by a gap, 5 ignored frames of
+       which 2 end at a gap, and 5 packets
+   * - dm_rx_gap_guard
+     - 4 framing errors, 1 ignored frame and 4 packets, of which the one in
+       the fifth guard place is flagged CHANGE
+   * - dm_rx_cut
+     - 6 framing errors, each in the cycle after the burst's last beat, and
+       6 packets, every whole frame 200 cycles after a cut one included
+   * - dm_reset_mid_frame
+     - 3 frames on ``m_info`` cut after 41, 90 and 53 beats, each followed
+       by a start-marked frame, 3 received frames cut, 3 framing errors and
+       7 packets
+   * - dm_framing
+     - 7 framing errors, 2 of them at a gap, and 5 packets
+   * - dm_random_304, dm_random_307
+     - 10 and 8 framing errors (6 and 3 at a gap), 5 and 6 packets, and 2
+       and 1 frames on ``m_info`` cut by a reset
 
 Counter saturation is left to the proofs, since no simulated run reaches
 2^32 increments. Line and branch coverage of the block comes from the CI run
