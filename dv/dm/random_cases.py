@@ -89,7 +89,8 @@ def add_gaps(case, rng):
     """Valid gaps inside receive frames and discards, an ignored stretch and resets inside frames.
 
     The draws come from their own generator, so the rest of the case is the
-    one written without gaps.
+    one written without gaps, apart from the spacing and length that the
+    gaps need.
     """
     case["generated_by"] = "dv/dm/random_cases.py --gaps"
     beats = 24 * case["lift"] // 64
