@@ -265,12 +265,14 @@ def receive_schedule(case, lift, path):
             words.append(word)
         count = beats
         error = item.get("framing", "none")
-        if error == "early":
+        if error in ("early", "cut"):
             count = item.get("position", beats // 2) + 1
         elif error == "long":
             count = beats + item.get("extra", 5)
             words += [rng.getrandbits(64) for _ in range(count - beats)]
         gaps = item.get("gaps", [])
+        if any(not 0 < k < count or length < 1 for k, length in gaps):
+            raise ValueError(f"gaps {gaps} fall outside a frame of {count} beats")
         span = count + sum(length for _, length in gaps)
         if "at" in item:
             first = item["at"]
@@ -285,7 +287,7 @@ def receive_schedule(case, lift, path):
         gap_at = dict(gaps)
         for k in range(count):
             cycle += gap_at.get(k, 0)
-            if error == "missing":
+            if error in ("missing", "cut") or (error == "long" and not item.get("tlast", 1)):
                 last = 0
             else:
                 last = int(k == count - 1)
@@ -293,10 +295,49 @@ def receive_schedule(case, lift, path):
             lines.append(f"{cycle} {words[k]:016x} {last} {user:03x}")
             cycle += 1
         previous_last = cycle - 1
+    check_spacing(lines, beats)
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + ("\n" if lines else ""))
     with open(os.path.join(os.path.dirname(path), "rx_frames.json"), "w") as handle:
         json.dump(meta, handle)
+
+
+def check_spacing(lines, beats):
+    """Refuse a schedule whose frames, as the block sees them, break the codec's spacing.
+
+    A gap splits a burst into two frames, so each part must keep 200 cycles to
+    its neighbours and 656 to the frames two away, as whole frames do.
+    """
+    ends = []
+    count = 0
+    discarding = False
+    previous = None
+    for line in lines:
+        cycle, _, last, _ = line.split()
+        cycle, last = int(cycle), last == "1"
+        if previous is not None and cycle > previous + 1:
+            if count:
+                ends.append(previous)
+            count = 0
+            discarding = False
+        previous = cycle
+        if discarding:
+            discarding = not last
+            continue
+        count += 1
+        if last or count == beats:
+            ends.append(cycle)
+            discarding = not last
+            count = 0
+    if count:
+        ends.append(previous)
+    for first, second in zip(ends, ends[1:]):
+        if second - first < 200:
+            raise ValueError(f"receive frames end in {first} and {second}, closer than 200 cycles")
+    for first, third in zip(ends, ends[2:]):
+        if third - first < 656:
+            raise ValueError(f"receive frames end in {first} and two frames later in {third}, "
+                             f"closer than 656 cycles")
 
 
 # SCENARIO
@@ -326,8 +367,8 @@ def scenario_lines(case, registers, run_dir, lift):
         lines.append(f"fw.{key} {value}")
     for operation in firmware_operations(case, registers):
         lines.append("fw " + " ".join(str(f) for f in operation))
-    for cycle, length in case.get("rst", []):
-        lines.append(f"rst {cycle} {length}")
+    for item in case.get("rst", []):
+        lines.append("rst " + " ".join(str(value) for value in item))
     if "system" in case:
         lines += system_lines(case, lift)
     return lines
