@@ -7,6 +7,7 @@ module nyk_dm_system_tb #(
     input  logic [63:0] dm_info_tdata,
     input  logic        dm_info_tvalid,
     input  logic        dm_info_tlast,
+    input  logic        dm_info_tuser,
     output logic        dm_info_tready,
     output logic [63:0] codec_info_tdata,
     output logic        codec_info_tvalid,
@@ -20,6 +21,9 @@ module nyk_dm_system_tb #(
   // far codec's own line, all fill frames, goes back to the near codec clean.
 
   // CODEC SIGNALS
+  logic        codec_rst[2];
+  logic        own_rst[2] = '{1'b0, 1'b0};
+  logic        started = 1'b0;
   logic [11:0] awaddr[2];
   logic        awvalid[2];
   logic [31:0] wdata[2];
@@ -52,11 +56,12 @@ module nyk_dm_system_tb #(
       .LIFT(LIFT)
   ) near (
       .clk(clk),
-      .rst(rst),
+      .rst(codec_rst[0]),
       .s_info_tdata(dm_info_tdata),
       .s_info_tvalid(dm_info_tvalid),
       .s_info_tready(dm_info_tready),
       .s_info_tlast(dm_info_tlast),
+      .s_info_tuser(dm_info_tuser),
       .m_code_data(code_data[0]),
       .m_code_valid(code_valid[0]),
       .s_llr_data(llr_data[0]),
@@ -91,11 +96,12 @@ module nyk_dm_system_tb #(
       .LIFT(LIFT)
   ) far (
       .clk(clk),
-      .rst(rst),
+      .rst(codec_rst[1]),
       .s_info_tdata(64'd0),
       .s_info_tvalid(1'b0),
       .s_info_tready(far_info_tready),
       .s_info_tlast(1'b0),
+      .s_info_tuser(1'b0),
       .m_code_data(code_data[1]),
       .m_code_valid(code_valid[1]),
       .s_llr_data(llr_data[1]),
@@ -134,7 +140,9 @@ module nyk_dm_system_tb #(
   int          errors = 0;
   int          fd_headers;
   int          fd_axi;
+  int          fd_resets;
   bit          ready = 1'b0;
+  bit          busy[2] = '{1'b0, 1'b0};
 
   function automatic void fail(string message);
     errors++;
@@ -146,6 +154,27 @@ module nyk_dm_system_tb #(
     for (int i = 0; i < 16; i++) packed_lanes[5*i+:5] = 5'(lanes[i]);
     return packed_lanes;
   endfunction
+
+  // CODEC RESETS
+  // The codecs share the bench's first reset. Later pulses of rst reach the
+  // matcher alone, and each codec has its own scripted resets.
+  always @(posedge clk) if (!rst) started <= 1'b1;
+
+  assign codec_rst[0] = (rst && !started) || own_rst[0];
+  assign codec_rst[1] = (rst && !started) || own_rst[1];
+
+  // START MARK
+  int mark_beats = 0;
+  always @(posedge clk) begin
+    if (rst) begin
+      mark_beats <= 0;
+    end else if (ready && dm_info_tvalid) begin
+      if (dm_info_tuser != (mark_beats == 0)) begin
+        fail($sformatf("m_info_tuser %0d on beat %0d of a frame", dm_info_tuser, mark_beats));
+      end
+      if (dm_info_tready) mark_beats <= dm_info_tlast ? 0 : mark_beats + 1;
+    end
+  end
 
   // HEADERS ON THE NEAR LINE
   // A header is found by its alignment word in the last four beats. Its
@@ -190,31 +219,28 @@ module nyk_dm_system_tb #(
   always @(posedge clk) begin
     int lanes[16];
     bit [15:0] beat;
-    if (!ready || rst) begin
+    if (!ready || codec_rst[0]) begin
       llr_valid[1] <= 1'b0;
       llr_data[1]  <= '0;
-      llr_valid[0] <= 1'b0;
-      llr_data[0]  <= '0;
       header_beat = -1;
       corrupt_header = 1'b0;
+    end else if (code_valid[0]) begin
+      beat = near_beat(code_data[0]);
+      channel.beat(beat, lanes);
+      llr_valid[1] <= 1'b1;
+      llr_data[1]  <= pack_lanes(lanes);
     end else begin
-      if (code_valid[0]) begin
-        beat = near_beat(code_data[0]);
-        channel.beat(beat, lanes);
-        llr_valid[1] <= 1'b1;
-        llr_data[1]  <= pack_lanes(lanes);
-      end else begin
-        llr_valid[1] <= 1'b0;
-        llr_data[1]  <= '0;
-      end
-      if (code_valid[1]) begin
-        return_channel.beat(code_data[1], lanes);
-        llr_valid[0] <= 1'b1;
-        llr_data[0]  <= pack_lanes(lanes);
-      end else begin
-        llr_valid[0] <= 1'b0;
-        llr_data[0]  <= '0;
-      end
+      llr_valid[1] <= 1'b0;
+      llr_data[1]  <= '0;
+    end
+
+    if (!ready || codec_rst[1] || !code_valid[1]) begin
+      llr_valid[0] <= 1'b0;
+      llr_data[0]  <= '0;
+    end else begin
+      return_channel.beat(code_data[1], lanes);
+      llr_valid[0] <= 1'b1;
+      llr_data[0]  <= pack_lanes(lanes);
     end
   end
 
@@ -230,15 +256,15 @@ module nyk_dm_system_tb #(
     bready[which]  <= 1'b1;
     fork
       begin
-        do @(posedge clk); while (!awready[which] || rst);
+        do @(posedge clk); while (!awready[which] || codec_rst[which]);
         awvalid[which] <= 1'b0;
       end
       begin
-        do @(posedge clk); while (!wready[which] || rst);
+        do @(posedge clk); while (!wready[which] || codec_rst[which]);
         wvalid[which] <= 1'b0;
       end
     join
-    while (!bvalid[which] || rst) @(posedge clk);
+    while (!bvalid[which] || codec_rst[which]) @(posedge clk);
     if (bresp[which] != 2'd0) fail($sformatf("codec %0d write %03h answered %0d", which,
                                              address, bresp[which]));
     $fdisplay(fd_axi, "%0d %0d W %03h %08h %0d", cycle, which, address, data, bresp[which]);
@@ -250,9 +276,9 @@ module nyk_dm_system_tb #(
     araddr[which]  <= address;
     arvalid[which] <= 1'b1;
     rready[which]  <= 1'b1;
-    do @(posedge clk); while (!arready[which] || rst);
+    do @(posedge clk); while (!arready[which] || codec_rst[which]);
     arvalid[which] <= 1'b0;
-    while (!rvalid[which] || rst) @(posedge clk);
+    while (!rvalid[which] || codec_rst[which]) @(posedge clk);
     $fdisplay(fd_axi, "%0d %0d R %03h %08h %0d", cycle, which, address, rdata[which],
               rresp[which]);
     @(negedge clk);
@@ -271,10 +297,101 @@ module nyk_dm_system_tb #(
       data = 0;
       void'($sscanf(ops[k], "system.fw %d %d %s %h %h", codec, at, kind, address, data));
       if (codec != which) continue;
-      while (cycle < at || rst) @(posedge clk);
+      while (cycle < at || codec_rst[which] || busy[which]) @(posedge clk);
+      busy[which] = 1'b1;
       if (kind == "write") codec_write(which, 12'(address), data);
       else if (kind == "read") codec_read(which, 12'(address));
       else fail($sformatf("unknown codec operation %s", kind));
+      busy[which] = 1'b0;
+    end
+  endtask
+
+  // A codec reset takes the codec's bus in the cycle before it rises, so that
+  // no script access is cut by it. Its last cycle presents a write and a read,
+  // which must both be taken in the first cycle after it.
+  // `system.rst <codec> <cycle> <length> <write address> <write data> <read address>`
+  task automatic access_after_codec_reset(int which, bit [11:0] write_address,
+                                          bit [31:0] write_data, bit [11:0] read_address);
+    bit address_done;
+    bit data_done;
+    bit write_done;
+    bit read_done;
+    int waited;
+    int handshake;
+    awaddr[which]  <= write_address;
+    awvalid[which] <= 1'b1;
+    wdata[which]   <= write_data;
+    wstrb[which]   <= 4'hF;
+    wvalid[which]  <= 1'b1;
+    bready[which]  <= 1'b1;
+    araddr[which]  <= read_address;
+    arvalid[which] <= 1'b1;
+    rready[which]  <= 1'b1;
+    @(posedge clk);
+    own_rst[which] <= 1'b0;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    write_done = 1'b0;
+    read_done = 1'b0;
+    waited = 0;
+    handshake = cycle + 1;
+    while (!(write_done && read_done) && waited < 64) begin
+      @(posedge clk);
+      waited++;
+      if (waited == 1 && !(awready[which] && wready[which] && arready[which])) begin
+        fail($sformatf("codec %0d: an AXI4-Lite ready was low in the first cycle after reset",
+                       which));
+      end
+      if (awvalid[which] && awready[which]) begin
+        awvalid[which] <= 1'b0;
+        address_done = 1'b1;
+      end
+      if (wvalid[which] && wready[which]) begin
+        wvalid[which] <= 1'b0;
+        data_done = 1'b1;
+      end
+      if (address_done && data_done && bvalid[which] && !write_done) begin
+        bready[which] <= 1'b0;
+        write_done = 1'b1;
+        if (bresp[which] != 2'd0) fail($sformatf("codec %0d write %03h after reset answered %0d",
+                                                 which, write_address, bresp[which]));
+        $fdisplay(fd_axi, "%0d %0d W %03h %08h %0d", handshake, which, write_address,
+                  write_data, bresp[which]);
+      end
+      if (arvalid[which] && arready[which]) arvalid[which] <= 1'b0;
+      if (!arvalid[which] && rvalid[which] && !read_done) begin
+        rready[which] <= 1'b0;
+        read_done = 1'b1;
+        $fdisplay(fd_axi, "%0d %0d R %03h %08h %0d", handshake, which, read_address,
+                  rdata[which], rresp[which]);
+      end
+    end
+    if (!(write_done && read_done)) begin
+      fail($sformatf("codec %0d: first-cycle AXI4-Lite access not answered", which));
+    end
+  endtask
+
+  task automatic codec_resets(int which);
+    string lines[$];
+    int codec;
+    int at;
+    int length;
+    int write_address;
+    int write_data;
+    int read_address;
+    scenario.select("system.rst", lines);
+    foreach (lines[k]) begin
+      void'($sscanf(lines[k], "system.rst %d %d %d %h %h %h", codec, at, length, write_address,
+                    write_data, read_address));
+      if (codec != which) continue;
+      if (length < 1) $fatal(1, "a codec reset needs at least one cycle");
+      while (cycle + 1 < at || busy[which]) @(posedge clk);
+      busy[which] = 1'b1;
+      own_rst[which] <= 1'b1;
+      $fdisplay(fd_resets, "%0d %0d %0d", which, cycle + 1, length);
+      repeat (length - 1) @(posedge clk);
+      access_after_codec_reset(which, 12'(write_address), write_data, 12'(read_address));
+      busy[which] = 1'b0;
     end
   endtask
 
@@ -311,16 +428,20 @@ module nyk_dm_system_tb #(
     lose_count = scenario.get_int("system.lose_announcements", 0);
     fd_headers = $fopen({out_dir, "/sys_headers.trc"}, "w");
     fd_axi = $fopen({out_dir, "/sys_axi.trc"}, "w");
+    fd_resets = $fopen({out_dir, "/sys_resets.trc"}, "w");
     ready = 1'b1;
     fork
       codec_firmware(0);
       codec_firmware(1);
+      codec_resets(0);
+      codec_resets(1);
     join_none
   end
 
   final begin
     $fclose(fd_headers);
     $fclose(fd_axi);
+    $fclose(fd_resets);
     $display("SYSTEM_RESULT errors=%0d announcements_lost=%0d", errors, lost);
   end
 

@@ -15,6 +15,7 @@ module nyk_dm_tb #(
   logic        m_info_tvalid;
   logic        m_info_tready;
   logic        m_info_tlast;
+  logic        m_info_tuser;
   logic [63:0] s_info_tdata;
   logic        s_info_tvalid;
   logic        s_info_tlast;
@@ -56,6 +57,7 @@ module nyk_dm_tb #(
       .m_info_tvalid(m_info_tvalid),
       .m_info_tready(m_info_tready),
       .m_info_tlast(m_info_tlast),
+      .m_info_tuser(m_info_tuser),
       .s_info_tdata(s_info_tdata),
       .s_info_tvalid(s_info_tvalid),
       .s_info_tlast(s_info_tlast),
@@ -242,6 +244,7 @@ module nyk_dm_tb #(
       .dm_info_tdata(m_info_tdata),
       .dm_info_tvalid(m_info_tvalid),
       .dm_info_tlast(m_info_tlast),
+      .dm_info_tuser(m_info_tuser),
       .dm_info_tready(m_info_tready),
       .codec_info_tdata(s_info_tdata),
       .codec_info_tvalid(s_info_tvalid),
