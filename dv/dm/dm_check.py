@@ -127,46 +127,177 @@ def latency_and_integrity(result, outputs, meta, report, summary):
     summary["closest_frames"] = min(spacing) if spacing else None
 
 
+def receive_bursts(inputs, epoch, beats):
+    """s_info bursts of one epoch as (first cycle, last cycle, whole).
+
+    The codec sends every frame as one burst of consecutive beats and never
+    leaves a gap inside it, so a burst is whole when it has a frame's beats
+    and tlast on its last beat alone.
+    """
+    start, end = epoch
+    valid = np.asarray(inputs["s_info_tvalid"][start:end], bool)
+    bursts = []
+    cycle = 0
+    while cycle < len(valid):
+        if not valid[cycle]:
+            cycle += 1
+            continue
+        first = cycle
+        while cycle < len(valid) and valid[cycle]:
+            cycle += 1
+        lasts = np.flatnonzero(inputs["s_info_tlast"][start + first:start + cycle])
+        whole = cycle - first == beats and list(lasts) == [beats - 1]
+        bursts.append((start + first, start + cycle - 1, whole))
+    return bursts
+
+
+def last_read(transfers, address):
+    """(cycle, value) of the last register read of address, or None."""
+    reads = [t for t in transfers if t["kind"] == "R" and t["addr"] & 0xFFC == address]
+    return (reads[-1]["t"], reads[-1]["rdata"]) if reads else None
+
+
+def reset_checks(folder, result, inputs, outputs, transfers, report, summary):
+    """Framing across resets of one block alone, from the traces and the specification.
+
+    On s_info every whole burst gives a packet and every cut burst one framing
+    error. On m_info a reset of the matcher that cuts a frame costs the codec
+    one framing error and no other frame.
+    """
+    length = result.length
+    rst = np.asarray(inputs["rst"], bool)
+    epochs = model.epochs_of(rst)
+    beats = model.beats_per_frame(result.lift)
+    rx_enable = result.writes.rx_enable
+    snapshot = [t["t"] for t in transfers if t["kind"] == "W" and t["addr"] == 0x01C
+                and t["wdata"] & 1]
+    counted = snapshot[-1] if snapshot else length
+    expected_packets = 0
+    expected_errors = 0
+    whole_frames = 0
+    for start, end in epochs:
+        for first, last, whole in receive_bursts(inputs, (start, end), beats):
+            if not rx_enable[first]:
+                continue
+            if whole:
+                whole_frames += 1
+                if last + model.RX_LATENCY < min(end, length):
+                    expected_packets += 1
+            elif start <= counted < end and (last if last + 1 == end else last + 1) <= counted:
+                expected_errors += 1
+    summary["rx_whole_frames"] = whole_frames
+    summary["packets_expected"] = expected_packets
+    if expected_packets != summary["packets_seen"]:
+        report("packets", length - 1, f"{expected_packets} packets, one for every whole frame "
+               "on s_info", summary["packets_seen"])
+    seen = last_read(transfers, 0x11C)
+    summary["rx_framing_errors_expected"] = expected_errors
+    summary["rx_framing_errors"] = seen[1] if seen else None
+    if seen and seen[1] != expected_errors:
+        report("RX_FRAMING_ERRORS", seen[0], f"{expected_errors}, one for every cut frame "
+               "on s_info", seen[1])
+
+    # Beats of the frame on m_info that the codec had taken when each later
+    # reset of the matcher rose.
+    taken = outputs["m_info_tvalid"].astype(bool) & inputs["m_info_tready"].astype(bool) & ~rst
+    cut = []
+    for start, end in epochs[1:]:
+        previous = [e for e in epochs if e[1] <= start][-1]
+        count = 0
+        for cycle in np.flatnonzero(taken[previous[0]:previous[1]]) + previous[0]:
+            count = 0 if outputs["m_info_tlast"][cycle] else count + 1
+        cut.append(count)
+    summary["cut_beats"] = cut
+    summary["codec_framing_errors_expected"] = sum(1 for count in cut if count > 0)
+    summary["codec_framing_errors"] = summary["codec_reads"].get("codec0_138")
+
+    # Beats of the frame on s_info that the receiving codec had delivered when
+    # each of its resets rose, and the packets after it.
+    codec_cut = []
+    after = 0
+    path = os.path.join(folder, "sys_resets.trc")
+    with open(path) as handle:
+        resets = [[int(p) for p in line.split()] for line in handle if line.split()]
+    valid = inputs["s_info_tvalid"].astype(bool) & ~rst
+    for codec, at, _ in resets:
+        if codec != 1:
+            continue
+        count = 0
+        cycle = at - 1
+        while cycle >= 0 and valid[cycle]:
+            count += 1
+            cycle -= 1
+        codec_cut.append(count)
+        after = at
+    ends = np.flatnonzero(outputs["m_data_tvalid"] & outputs["m_data_tlast"] & ~rst)
+    summary["codec_cut_beats"] = codec_cut
+    summary["packets_after_codec_reset"] = int(np.sum(ends > after)) if codec_cut else None
+
+
 def system_check(folder, result, inputs, outputs, report, summary):
-    """Every unflagged packet holds the client bits of a sent frame, in the order sent."""
+    """Every unflagged packet holds the client bits of a sent frame, in the order sent.
+
+    The client stream of every epoch of the matcher follows the one before, so
+    a frame sent before a reset of the matcher alone can still be delivered
+    after it.
+    """
     delivered = 0
     skipped = 0
     flagged = 0
     unflagged = 0
     unflagged_mismatched = 0
     received_weight = {f.last_cycle: f.weight for f in result.rx_frames}
-    for start, end in model.epochs_of(result.writes.rst):
+    epochs = model.epochs_of(result.writes.rst)
+    stream = []
+    sent = []
+    packets = []
+    for number, (start, end) in enumerate(epochs):
         taken = np.flatnonzero(outputs["s_data_tready"][start:end]
                                & inputs["s_data_tvalid"][start:end]) + start
-        stream = []
+        base = len(stream)
         for cycle in taken:
             stream += bits_of(inputs["s_data_tdata"][cycle])
-        sent = [f for f in result.tx_frames if start <= f.end < end and f.weight is not None
-                and hasattr(f, "position")]
-        # Each unflagged packet must be the next sent frame or a later one, so
-        # a frame the codec loses is skipped, and order and content are kept.
-        index = 0
-        for cycle, bits, user in seen_packets(outputs, start, end):
-            if user & USER_BAD:
-                flagged += 1
-                continue
-            unflagged += 1
-            found = None
-            for number in range(index, len(sent)):
-                frame = sent[number]
-                size = model.payload_size(frame.weight, result.lift)
-                if len(bits) == size and bits == stream[frame.position:frame.position + size]:
-                    found = number
-                    break
-            if found is None:
-                report("system", cycle, f"an unflagged packet equal to a sent frame from frame "
-                       f"{index} on", f"{len(bits)} bits that match none")
-                continue
-            if sent[found].weight != received_weight.get(cycle, sent[found].weight):
-                unflagged_mismatched += 1
-            skipped += found - index
-            index = found + 1
-            delivered += len(bits)
+        for frame in result.tx_frames:
+            if start <= frame.end < end and frame.weight is not None and hasattr(frame, "position"):
+                sent.append((base + frame.position, frame, number))
+        packets += seen_packets(outputs, start, end)
+
+    # Each unflagged packet must be the next sent frame or a later one, so
+    # a frame the codec loses is skipped, and order and content are kept.
+    index = 0
+    done = [False] * len(sent)
+    for cycle, bits, user in packets:
+        if user & USER_BAD:
+            flagged += 1
+            continue
+        unflagged += 1
+        found = None
+        for number in range(index, len(sent)):
+            position, frame, _ = sent[number]
+            size = model.payload_size(frame.weight, result.lift)
+            if len(bits) == size and bits == stream[position:position + size]:
+                found = number
+                break
+        if found is None:
+            report("system", cycle, f"an unflagged packet equal to a sent frame from frame "
+                   f"{index} on", f"{len(bits)} bits that match none")
+            continue
+        if sent[found][1].weight != received_weight.get(cycle, sent[found][1].weight):
+            unflagged_mismatched += 1
+        skipped += found - index
+        index = found + 1
+        done[found] = True
+        delivered += len(bits)
+
+    # A frame with time to come back before the end of its epoch, which the
+    # run takes as 4000 cycles at 6/7, must come back unflagged. Later frames
+    # can be held in the dematcher when the matcher is reset.
+    drain = 4000
+    due = [number for number, (_, frame, epoch) in enumerate(sent)
+           if frame.end + drain < min(epochs[epoch][1], result.length)]
+    summary["frames_checked"] = len(due)
+    summary["frames_lost"] = sum(1 for number in due if not done[number])
+
     headers = []
     with open(os.path.join(folder, "sys_headers.trc")) as handle:
         for line in handle:
@@ -180,6 +311,7 @@ def system_check(folder, result, inputs, outputs, report, summary):
     summary["frames_skipped"] = skipped
     summary["system_unflagged_mismatched"] = unflagged_mismatched
     summary["data_headers"] = sum(1 for h in headers if not h[1])
+    summary["frames_not_encoded"] = summary["tx_frames"] - summary["data_headers"]
     summary["fill_after_data"] = sum(1 for h in headers if h[1] and first_data is not None
                                      and h[0] > first_data)
     summary["fill_before_data"] = sum(1 for h in headers if h[1] and (first_data is None
@@ -271,6 +403,11 @@ def compare(folder, shown):
     latency_and_integrity(result, outputs, meta, report, summary)
     if os.path.exists(os.path.join(folder, "sys_headers.trc")):
         system_check(folder, result, inputs, outputs, report, summary)
+        reset_checks(folder, result, inputs, outputs, transfers, report, summary)
+        wanted = summary["codec_framing_errors_expected"]
+        if summary["codec_framing_errors"] != wanted:
+            report("FRAMING_ERRORS", result.length - 1, f"{wanted} in the near codec, one for "
+                   "every frame cut on m_info", summary["codec_framing_errors"])
     return case, report, summary
 
 

@@ -342,6 +342,8 @@ CODEC_FRAMES_SENT = 0x110
 CODEC_FILL_FRAMES_SENT = 0x114
 CODEC_FRAMES_DELIVERED = 0x104
 CODEC_FRAMES_UNCORRECTABLE = 0x108
+CODEC_STATUS = 0x010
+CODEC_FRAMING_ERRORS = 0x138
 
 
 def shaping_settings(weight, lift):
@@ -373,10 +375,23 @@ def system_lines(case, lift):
     for at, rate in system.get("rates", []):
         for codec in (0, 1):
             ops.append((codec, at, "write", CODEC_CONFIG, 1 | rate << 4 | 1 << 8))
+
+    # A codec reset alone writes SHAPE in its first cycle after reset, and the
+    # script then restores SHAPE_OFFSET and the rate held before it.
+    for codec, at, length in system.get("resets", []):
+        shaped = system.get("shaped", [0, 0])[codec]
+        lines.append(f"system.rst {codec} {at} {length} {CODEC_SHAPE:03x} "
+                     f"{(prior if shaped else 0) | int(shaped):08x} {CODEC_STATUS:03x}")
+        after = at + length + 8
+        ops.append((codec, after, "write", CODEC_SHAPE_OFFSET, offset if shaped else 0))
+        held = [rate for step, rate in system.get("rates", []) if step < at]
+        if held:
+            ops.append((codec, after, "write", CODEC_CONFIG, 1 | held[-1] << 4 | 1 << 8))
     end = case["cycles"] - 200
     ops.append((0, end, "write", CODEC_COUNTER_CONTROL, 1))
     ops.append((0, end + 1, "read", CODEC_FRAMES_SENT, 0))
     ops.append((0, end + 1, "read", CODEC_FILL_FRAMES_SENT, 0))
+    ops.append((0, end + 1, "read", CODEC_FRAMING_ERRORS, 0))
     ops.append((1, end, "write", CODEC_COUNTER_CONTROL, 1))
     ops.append((1, end + 1, "read", CODEC_FRAMES_DELIVERED, 0))
     ops.append((1, end + 1, "read", CODEC_FRAMES_UNCORRECTABLE, 0))
