@@ -265,6 +265,7 @@ def system_check(folder, result, inputs, outputs, report, summary):
     # Each unflagged packet must be the next sent frame or a later one, so
     # a frame the codec loses is skipped, and order and content are kept.
     index = 0
+    trip = 0
     done = [False] * len(sent)
     for cycle, bits, user in packets:
         if user & USER_BAD:
@@ -288,6 +289,7 @@ def system_check(folder, result, inputs, outputs, report, summary):
         index = found + 1
         done[found] = True
         delivered += len(bits)
+        trip = max(trip, cycle - sent[found][1].end)
 
     # A frame with time to come back before the end of its epoch, which the
     # run takes as 4000 cycles at 6/7, must come back unflagged. Later frames
@@ -296,6 +298,9 @@ def system_check(folder, result, inputs, outputs, report, summary):
     due = [number for number, (_, frame, epoch) in enumerate(sent)
            if frame.end + drain < min(epochs[epoch][1], result.length)]
     summary["frames_checked"] = len(due)
+    summary["frames_unchecked_after_reset"] = sum(
+        1 for number, (_, _, epoch) in enumerate(sent) if epoch > 0 and number not in due)
+    summary["longest_round_trip"] = trip
     summary["frames_lost"] = sum(1 for number in due if not done[number])
 
     headers = []
