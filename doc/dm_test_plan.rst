@@ -49,7 +49,16 @@ CONFIG, written by a codec firmware script. The near line goes through the
 m), AWGN and the max-log demapper with the reference gain of 1.75. The far
 codec's own line returns to the near codec without noise. The bench logs
 every header on the near line and can corrupt the control words of a given
-number of rate announcements on their way to the far end.
+number of rate announcements on their way to the far end. The block's
+``m_info_tuser`` drives the near codec's start mark ``s_info_tuser``, and the
+far codec's start mark is tied low.
+
+The bench's first reset covers all three blocks. Later resets of the case
+reach the block alone, and each codec can be reset alone at a given cycle for
+any number of cycles. The last cycle of a codec reset presents a write of
+SHAPE and a read of STATUS, and both must be taken in the first cycle after
+it. The codec script then restores SHAPE_OFFSET and the rate. Every codec
+reset is logged in ``sys_resets.trc``.
 
 Checks
 ------
@@ -96,6 +105,24 @@ Through the codec, the check also requires:
   that the codec does not deliver is counted as skipped.
 * With the client valid in every cycle, no fill frame on the near line after
   the first data frame, counted from the logged headers.
+* ``m_info_tuser`` is high on the first beat of every frame and on no other
+  beat.
+* Every burst on ``s_info`` of 24Z/64 beats with ``tlast`` on its last beat
+  alone gives a packet, unless a reset of the block comes before its
+  packet's last beat. Every other burst begun with RX_ENABLE set is a
+  framing error, and RX_FRAMING_ERRORS must hold their number. These counts
+  come from the traced ``s_info`` and the specification's framing, apart
+  from the model, because the codec never leaves a gap inside a frame.
+* A reset of the block that cuts a frame on ``m_info`` costs the near codec
+  one framing error, so its FRAMING_ERRORS, read at the end of the run, must
+  equal the number of cut frames. The check also gives the beats of every
+  cut frame that the codec had taken, and each reset case states them.
+* A frame sent at least 4000 cycles before the end of its epoch (the time a
+  frame at 6/7 needs to come back with margin) must come back as an
+  unflagged packet. Client bits are scored over the whole run, so a frame
+  sent before a reset of the block can still come back after it.
+* With the client idle at the end of the run, every whole frame on
+  ``m_info`` must be sent on the line as a data frame.
 
 Cases
 -----
@@ -201,6 +228,20 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
    * - dm_system_throughput_w0, _w1, _w37, _w64
      - Client always valid at four W, at 6/7, a step to 2/3 and back
      - Transmit throughput
+   * - dm_system_reset_tx_w0_k1, _k47, _k94, _k95
+     - The block alone reset for 1 or 3 cycles after the near codec has
+       taken 1, 47, 94 or 95 beats of a frame, at W = 0 with the client valid
+       in every cycle
+     - Framing across resets
+   * - dm_system_reset_tx_w37_k1, _k47, _k94, _k95
+     - The same at W = 37, with the client idle from the reset until
+       TX_COMPOSITION has been written again and RX_COMPOSITION written
+       with GUARD 0 in the first cycle after reset
+     - Framing across resets
+   * - dm_system_reset_rx_k5, _k47, _k89
+     - The far codec alone reset for 1 to 3 cycles after it has delivered 5,
+       47 or 89 beats of a frame, then relocking, at W = 37 and 0
+     - Framing across resets
 
 Results
 -------
@@ -255,6 +296,24 @@ the model had been merged. Each case's figures are in its run log and in
        extension counts 3, 4, 7 and 8, deliver every packet unflagged and
        exact (16 and 17 packets).
      - dm_system_lost_announcements, dm_system_odd_even
+   * - Framing across resets
+     - A reset of the block alone after the near codec has taken 1, 47, 94
+       or 95 beats of a frame costs the codec one framing error, and every
+       whole frame on ``m_info`` is sent as a data frame (18 of 18 at W = 0,
+       17 of 17 at W = 37). Every frame sent after the reset comes back
+       unflagged and exact, and the longest round trip is 3344 cycles. A
+       reset of the far codec alone after it has delivered 5, 47 or 89 beats
+       gives one RX_FRAMING_ERRORS, and every whole burst after it gives a
+       packet (14, 15 and 14 packets, 8 or 9 after the reset). The model
+       comparison of these three cases fails, because the model does not
+       yet end a frame at a cycle without ``s_info_tvalid`` (known
+       failures).
+     - dm_system_reset_*
+
+The figures of framing across resets come from a later run of the
+``dm_system_`` cases alone (``python3 dv/run_tests.py -k dm_system_``, a
+part of ``make test-dm``), after the start mark and the gap rule had been
+merged.
 
 Through the codec at 6/7, five frames are in flight when the receiver
 follows the transmitter 400 cycles later (two held in the block, three in
@@ -270,6 +329,17 @@ minutes and 32.5 minutes of CPU with 8 jobs on a shared machine. The system
 bench's build, two codecs at LIFT = 256, is its longest step, about 7 to 9
 minutes there, so the suite is not within ten minutes of CPU. The suite now
 starts that build first, so that the block cases run beside it.
+
+In these cases a reset of the block alone lands inside a burst on ``s_info``
+when the near codec has taken more than 32 beats of a frame at 6/7, so the
+transmit reset cases at 47, 94 and 95 beats also cut a received frame. The
+rest of that burst begins in the first cycle after reset, before any write
+can take effect, so it is received at W = 0. At W = 37 the next frame then
+starts a guard, and with GUARD 8 the eight frames after it leave flagged. The
+W = 37 cases therefore write GUARD 0 in the first cycle after reset, and
+GUARD 8 again 700 cycles later, once the first whole frame after reset has
+begun. Firmware that resets the block alone in traffic at W >= 1 loses those
+frames unless it does the same.
 
 Counter saturation is left to the proofs, since no simulated run reaches
 2^32 increments. Line and branch coverage of the block comes from the CI run

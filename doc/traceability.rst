@@ -121,6 +121,14 @@ Transmit path
        ``check_counters``, FRAMING_ERROR in ``check_irq`` and the interrupt
        model of ``check_firmware``
    * - Information input
+     - a source that restarts on a reset of its own and marks its first beat
+       (the distribution matcher) loses only the frame it cut, with one
+       framing error
+     - ``dm_system_reset_tx_w0_k1``, ``_k47``, ``_k94``, ``_k95`` and
+       ``dm_system_reset_tx_w37_k1``, ``_k47``, ``_k94``, ``_k95``
+     - ``reset_checks`` and ``system_check`` in ``dv/dm/dm_check.py``
+       (FRAMING_ERRORS, data frames on the line, every frame back)
+   * - Information input
      - ``s_info_tready`` low while ``rst`` is high
      - every top-level test
      - ``a_ready_low_in_reset``
