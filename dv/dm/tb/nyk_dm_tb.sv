@@ -246,6 +246,7 @@ module nyk_dm_tb #(
       .dm_info_tdata(m_info_tdata),
       .dm_info_tvalid(m_info_tvalid),
       .dm_info_tlast(m_info_tlast),
+      .dm_info_tuser(m_info_tuser),
       .dm_info_tready(m_info_tready),
       .codec_info_tdata(s_info_tdata),
       .codec_info_tvalid(s_info_tvalid),
