@@ -9,7 +9,7 @@ releases it a fixed time after its last LLR. An estimator measures Es/N0 from
 the LLRs and asks the far end for a rate through our own frame headers.
 
 ```
- s_info (AXI4-S 64b) --> nyk_enc ---------------------------------> m_code (16b)
+ s_info (AXI4-S 64b + start mark) --> nyk_enc --------------------> m_code (16b)
                            ^    ^ our request        peer's request
                            |    +----------- nyk_est <------+
                            |                   ^   ^        |
@@ -27,7 +27,9 @@ below). Since then the repository has gained the distribution matcher and
 dematcher (`nyk_dm`, below), the codec's shaped line order for it, and in the
 carrier-phase recovery rings for the rotator's delay lines, split table
 products and a floating-point comparison of a joint-polarization phase
-search. The distribution matcher has every feature of its specification
+search. A start mark on the codec's information input and an end of a
+received frame at a gap in the dematcher let either block be reset alone in
+mid-frame with only the cut frame lost. The distribution matcher has every feature of its specification
 (`doc/dm_interface.rst`) at its top and passes its tests against its model,
 but its closure (coverage target, proofs, layout, equivalence and a netlist
 run) has not been done, so no new release is stated. The codec and the
@@ -69,6 +71,9 @@ reason.
   columns 14..27 on the sign lanes for the first 28Z/16 beats, the same at
   every rate, no scrambling of the shaped bits, a programmable prior on
   them at the receiver, and an offset for the estimator.
+- A start mark on the information input (`s_info_tuser`) that begins a new
+  frame, so that a source reset alone in mid-frame loses only the frame it
+  cut. Tied low, frames are found by `tlast` alone.
 - AXI4-Lite registers, counters with snapshot, sticky events and an
   interrupt. The software header is `sw/nyk_fec_regs.h`.
 
@@ -199,13 +204,16 @@ Features:
   weight, a guard that flags the frames after a receive composition change,
   and a combined bad flag, so that no frame matched at another composition
   is delivered as good.
+- A start mark on the first beat of every frame to the codec, and a received
+  frame that ends at a cycle without a beat, so that a reset of the block or
+  of the codec alone in mid-frame loses only the frame it cut.
 - AXI4-Lite registers with the codec's conventions, counters with snapshot,
   sticky events and an interrupt.
 
 The unit split, lane sizing and unit interfaces are in
 `doc/dm_architecture.rst`, the models in `doc/dm_models.rst`, the shaping
 gain in `doc/dm_accuracy.rst` and the tests in `doc/dm_test_plan.rst`. The
-review cases are DM-01 to DM-05 in `doc/design_review.rst`.
+review cases are DM-01 to DM-06 in `doc/design_review.rst`.
 
 Measured results of the distribution matcher, each from the make target
 named:
@@ -216,6 +224,7 @@ named:
 | Matcher rate | k(W) >= floor(log2 C(N, W)) - 2 for every W | met with at least 1 bit to spare at N = 16, 32, 64 and 128 (k(37) = 106 at N = 128) | `make test` (`dm_model_size_entropy`), `model/gen_dm_tables.py --check` |
 | Transmit throughput | no fill frame with the client always valid, any rate mix and step, every W | no fill frame after the first data frame at W = 0, 1, 37 and 64 and across rate steps, through the codec | `make test` (`dm_system_throughput_*`, `dm_system_rate_steps`) |
 | Receive latency | fixed per composition, at most 512 cycles, back to back at 6/7 and bursts 200 cycles apart | exactly 480 cycles for every packet at W = 0 to 64, at LIFT 256 and 32; at least 35 cycles of margin inside the block at LIFT 256 | `make test` (`dm_back_to_back`, `dm_bursts_200*`) |
+| Reset of one block alone in mid-frame, through the codec | only the frame cut by the reset lost, every frame sent after it delivered | the matcher reset alone after the codec took 1, 47, 94 or 95 beats (W = 0 and 37, resets of 1 and 3 cycles): one framing error at the codec and every later frame encoded and delivered; the receiving codec reset alone after it delivered 5, 47 or 89 beats: one framing error at the dematcher and a packet for every later frame | `make test` (`dm_system_reset_tx_*`, `dm_system_reset_rx_*`, `dm_reset_mid_frame`, `dm_rx_cut`, `top_start_mark_restart*`) |
 | Integrity | no packet of a frame matched at another W, or with a block of the wrong weight, delivered unflagged | every such packet flagged, in the block cases and through the codec, shaped mode mismatched included | `make test` (`dm_w_*`, `dm_guard`, `dm_weight_errors*`, `dm_system_*_mismatch`) |
 | Shaping gain | at least 0.2 dB less Es/N0 for FER 1e-2 than uniform 16QAM at a net rate within 3%, near 12 client bits a cycle | 0.66 dB: 11.15 dB at W = 37 and rate 6/7 (12.12 bits a cycle) against 11.81 dB uniform at rate index 3 (12.19 bits a cycle), 0.67 dB with a second seed | `make accuracy-dm` |
 | Codec in shaped mode | every invariant, the latency, the throughput and the tests as in the standard order, four lost announcements included | H.c = 0 at every rate after the shaped order is undone; every rate, rate steps with three frames in decode, odd and even extension counts, four lost announcements and fill frames pass bit-exact with the model | `make test` (`model_shape`, `shaped_*`, `shape_loop_*`) |
@@ -392,7 +401,8 @@ whole once, which also times the paths between its units.
 | Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
 | Distribution matcher: synthesis at 600 MHz | `make synth-dm` misses by 73 ps in the layout estimate (67 ps at best over the attempts), on the matcher lane's loop (`d_ratio_reg` to `a_low_reg`), although each lane unit synthesized alone meets (matcher +20 ps, dematcher +6 ps). Two attempts were made in the lanes (the range multiply split over two stages and a carry-select index add) besides higher-effort runs. The input unit's `begin_weight` misses its output budget by 0.26 ps. |
 | Distribution matcher: surviving mutants | M64, M65, M77, M80 and M84 survive the block's tests and are listed in `dv/mutants/known_survivors.txt`, each with what was tried. None is proved equivalent yet, so the block has five survivors against at most two waived. |
-| Distribution matcher: frames closer than the codec's spacing | The receive side relies on the codec's rule that frames end at least 200 cycles apart. Closer frames can overflow the deframer's block queue at LIFT 64 and below, or exceed the four result groups that the output unit tracks, and then results are given to the wrong frames until reset. |
+| Distribution matcher: frames closer than the codec's spacing | The receive side relies on the codec's rule that frames end at least 200 cycles apart. Closer frames can overflow the deframer's block queue at LIFT 64 and below, or exceed the four result groups that the output unit tracks, and then results are given to the wrong frames until reset. The halves of a burst split by a short gap count as two frames, so such a burst (which the codec never sends) followed by a whole frame 200 cycles later gave that frame and the next wrong client bits without BAD at LIFT 256 (`doc/dm_architecture.rst`). A burst that stops, as at a codec reset, is safe (`dm_rx_cut`). |
+| Distribution matcher: reset alone at W >= 1 | After a reset of the block alone both compositions are 0 until firmware writes them. A client beat waiting across the reset is taken in the first cycle after it, so that frame is matched at W = 0 and leaves the far end flagged, and the rest of a receive burst cut by the reset is taken at W = 0, so the next frame starts a guard and GUARD frames leave flagged. Frames that arrive at W >= 1 while RX_COMPOSITION.W is still 0 are delivered unflagged with wrong client bits, because weights cannot be checked at W = 0. The system cases at W = 37 keep the client from holding a beat across the reset and write GUARD 0 in the first cycle after it (`dm_system_reset_tx_w37_*`, `doc/dm_test_plan.rst`). The specification gives no rule for this. |
 | Distribution matcher: guard length | GUARD must cover every frame in flight from end to end. Through the codec at 6/7, with the receiver set 400 cycles after the transmitter, five frames are in flight, which the reset value of 8 covers and 4 does not (`doc/dm_test_plan.rst`). |
 | Distribution matcher: transmit lanes | The matcher has 12 lanes instead of the 10 that the average rate needs, because with 10 the second frame after an idle matcher came too late at 6/7 and the codec sent one fill frame. The handover from `nyk_dm_in` to the matcher is combinational. |
 | Distribution matcher: suite run time | The block's tests take about 15 minutes on 8 cores alone (about 33 CPU minutes), over the ten minutes aimed at, mostly the system bench, which builds two full-size codecs. |
