@@ -486,7 +486,8 @@ Distribution matcher and shaped line order
 The plan of the distribution matcher and the codec's shaped line order was
 reviewed in the same way. The failing cases below were fixed in the
 specification (``doc/dm_interface.rst`` and the section "Shaped line order"
-of ``doc/interface.rst``) before the RTL was written.
+of ``doc/interface.rst``) before the RTL was written. DM-06 was found later,
+in traffic through the matcher and the codec with one of them reset.
 
 .. list-table::
    :header-rows: 1
@@ -582,3 +583,25 @@ of ``doc/interface.rst``) before the RTL was written.
      - ``model_shape``, ``shaped_estimator_z256`` (estimates bit-exact
        with the model), the shaped run of ``make accuracy``
        (``doc/accuracy.rst``)
+   * - DM-06
+     - The matcher is reset alone for 1 to 3 cycles after the codec has
+       taken k beats of a frame (1 <= k <= 95). The codec counts the
+       matcher's next frame on from beat k, finds no tlast at its 96th beat
+       and discards up to the matcher's tlast, so the first frame after the
+       reset never reaches the line. Likewise the codec reset alone after
+       delivering 5 to 89 beats leaves the dematcher counting the cut frame
+       into the first frame after relock, which is lost too.
+     - high
+     - The codec's information input takes a start mark (``s_info_tuser``)
+       that always begins a new frame, and the matcher marks the first beat
+       of every frame. A received frame whose beats stop ends at the first
+       cycle without ``s_info_tvalid``, because the codec never leaves a gap
+       inside a frame. Either way the cut frame is one framing error and
+       every later frame is kept.
+     - ``dm_system_reset_tx_w0_k1`` to ``_k95``,
+       ``dm_system_reset_tx_w37_k1`` to ``_k95``,
+       ``dm_system_reset_rx_k5``, ``_k47``, ``_k89`` (each failed on the
+       design before the fix), ``top_start_mark_restart``,
+       ``top_start_mark_restart_z256``, ``top_start_mark_mid``,
+       ``model_framing``, ``dm_reset_mid_frame``, ``dm_rx_cut``,
+       ``dm_rx_gap``, ``dm_rx_gap_discard``, ``dm_unit_deframe``
