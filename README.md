@@ -229,7 +229,7 @@ named:
 | Shaping gain | at least 0.2 dB less Es/N0 for FER 1e-2 than uniform 16QAM at a net rate within 3%, near 12 client bits a cycle | 0.66 dB: 11.15 dB at W = 37 and rate 6/7 (12.12 bits a cycle) against 11.81 dB uniform at rate index 3 (12.19 bits a cycle), 0.67 dB with a second seed | `make accuracy-dm` |
 | Codec in shaped mode | every invariant, the latency, the throughput and the tests as in the standard order, four lost announcements included | H.c = 0 at every rate after the shaped order is undone; every rate, rate steps with three frames in decode, odd and even extension counts, four lost announcements and fill frames pass bit-exact with the model | `make test` (`model_shape`, `shaped_*`, `shape_loop_*`) |
 | Estimator in shaped mode | within 0.3 dB over 6 to 16 dB, scale 0.7 to 1.4, every tested W | missed: worst single frame 0.60 to 2.26 dB at W = 28, 37 and 46 (known issues) | `make accuracy` |
-| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | missed by 73 ps (best seen 67 ps), on the matcher lane's loop; 180,877 cells, 59,513 registers, 31,566 um2 | `make synth-dm` |
+| Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | missed by 82 ps on the matcher lane's loop, which the start mark and the gap rule do not touch (73 ps before them, 67 ps best seen); 180,856 cells, 59,516 registers, 31,563 um2 | `make synth-dm` |
 | Line and branch coverage of `rtl/nyk_dm*.v` | at least 90% each, every exclusion with its reason, every cover point hit (at closure) | 99.3% of lines (150 of 151), 99.5% of branches (378 of 380), no exclusion; reported without a target, and the block's cover points are not defined yet | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 23 killed, 2 removed because they do not build, 5 surviving and listed | `make mutants` |
 
@@ -399,7 +399,7 @@ whole once, which also times the paths between its units.
 | Codec: layouts after the shaped line order | `nyk_enc` was laid out and proved equivalent again with the start mark. The layouts and equivalence runs of `nyk_sync`, `nyk_buf`, `nyk_est` and `nyk_csr` and `make unit-paths` have not been run again since the shaped line order changed them (`doc/timing.rst`, `doc/layout.rst`). |
 | Codec: unit benches in shaped mode | The encoder's and the estimator's unit benches tie the shaping inputs to 0. Shaped mode is checked by the loop bench (`shape_loop_*`) and the top-level cases (`shaped_*`). |
 | Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
-| Distribution matcher: synthesis at 600 MHz | `make synth-dm` misses by 73 ps in the layout estimate (67 ps at best over the attempts), on the matcher lane's loop (`d_ratio_reg` to `a_low_reg`), although each lane unit synthesized alone meets (matcher +20 ps, dematcher +6 ps). Two attempts were made in the lanes (the range multiply split over two stages and a carry-select index add) besides higher-effort runs. The input unit's `begin_weight` misses its output budget by 0.26 ps. |
+| Distribution matcher: synthesis at 600 MHz | `make synth-dm` misses by 82 ps in the layout estimate (73 ps before the start mark and the receive gap rule, 67 ps at best over the attempts; the changed units meet alone, `nyk_dm_frame` +33 ps and `nyk_dm_deframe` +9 ps), on the matcher lane's loop (`d_ratio_reg` to `a_low_reg`), although each lane unit synthesized alone meets (matcher +20 ps, dematcher +6 ps). Two attempts were made in the lanes (the range multiply split over two stages and a carry-select index add) besides higher-effort runs. The input unit's `begin_weight` misses its output budget by 0.26 ps. |
 | Distribution matcher: surviving mutants | M64, M65, M77, M80 and M84 survive the block's tests and are listed in `dv/mutants/known_survivors.txt`, each with what was tried. None is proved equivalent yet, so the block has five survivors against at most two waived. |
 | Distribution matcher: frames closer than the codec's spacing | The receive side relies on the codec's rule that frames end at least 200 cycles apart. Closer frames can overflow the deframer's block queue at LIFT 64 and below, or exceed the four result groups that the output unit tracks, and then results are given to the wrong frames until reset. The halves of a burst split by a short gap count as two frames, so such a burst (which the codec never sends) followed by a whole frame 200 cycles later gave that frame and the next wrong client bits without BAD at LIFT 256 (`doc/dm_architecture.rst`). A burst that stops, as at a codec reset, is safe (`dm_rx_cut`). |
 | Distribution matcher: reset alone at W >= 1 | After a reset of the block alone both compositions are 0 until firmware writes them. A client beat waiting across the reset is taken in the first cycle after it, so that frame is matched at W = 0 and leaves the far end flagged, and the rest of a receive burst cut by the reset is taken at W = 0, so the next frame starts a guard and GUARD frames leave flagged. Frames that arrive at W >= 1 while RX_COMPOSITION.W is still 0 are delivered unflagged with wrong client bits, because weights cannot be checked at W = 0. The system cases at W = 37 keep the client from holding a beat across the reset and write GUARD 0 in the first cycle after it (`dm_system_reset_tx_w37_*`, `doc/dm_test_plan.rst`). The specification gives no rule for this. |
