@@ -230,7 +230,7 @@ named:
 | Codec in shaped mode | every invariant, the latency, the throughput and the tests as in the standard order, four lost announcements included | H.c = 0 at every rate after the shaped order is undone; every rate, rate steps with three frames in decode, odd and even extension counts, four lost announcements and fill frames pass bit-exact with the model | `make test` (`model_shape`, `shaped_*`, `shape_loop_*`) |
 | Estimator in shaped mode | within 0.3 dB over 6 to 16 dB, scale 0.7 to 1.4, every tested W | missed: worst single frame 0.60 to 2.26 dB at W = 28, 37 and 46 (known issues) | `make accuracy` |
 | Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | missed by 82 ps on the matcher lane's loop, which the start mark and the gap rule do not touch (73 ps before them, 67 ps best seen); 180,856 cells, 59,516 registers, 31,563 um2 | `make synth-dm` |
-| Line and branch coverage of `rtl/nyk_dm*.v` | at least 90% each, every exclusion with its reason, every cover point hit (at closure) | 99.3% of lines (150 of 151), 99.5% of branches (378 of 380), no exclusion; reported without a target, and the block's cover points are not defined yet | `make test COVERAGE_DATA=...`, `make coverage-report` |
+| Line and branch coverage of `rtl/nyk_dm*.v` | at least 90% each, every exclusion with its reason, every cover point hit (at closure) | 99.3% of lines (150 of 151), 99.5% of branches (380 of 382), no exclusion; reported without a target, and the block's cover points are not defined yet | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 23 killed, 2 removed because they do not build, 5 surviving and listed | `make mutants` |
 
 ## Layout
@@ -338,7 +338,7 @@ of one `make test`.
 | Whole top laid out flat at LIFT = 32, as an assembly check | as for the units | pass: setup +110.5 ps (WC) / +615.2 ps (BC), hold +31.0 ps (WC) / +14.4 ps (BC), 253,973 cells, 43,666 um2, every net routed, no DRC violation; paths between units setup +190.8 ps (WC), hold +17.2 ps (BC) | `make pnr PNR_UNITS=nyk_fec`, `make top-paths` |
 | Routed units equal to their RTL | every unit | all seven units, register files compared at their pins, `nyk_enc` again with the start mark | `make equivalence` (`EQUIV_UNIT=nyk_enc` for the last) |
 | Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | on the present RTL `top_smoke_loopback`, `top_reset`, `top_start_mark_restart`, `top_start_mark_random` and `top_framing` pass on the 174,206-cell netlist with every control output known after reset; the other LIFT = 32 cases were last run on the netlist of release 1.1 (all 39 passed, traces identical to the RTL's) | `make gatelevel` (two cases by default, the others through `GATE_CASES`) |
-| Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.1% of lines (540 of 545), 99.4% of branches (847 of 852), shaped line order included, no exclusion, every cover point and checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
+| Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.1% of lines (540 of 545), 99.4% of branches (851 of 856), shaped line order and start mark included, no exclusion, every cover point and checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Proofs | every property proved | 12 proofs, all unbounded (k-induction or PDR) at LIFT = 32: buffer ownership, release order, release time and spacing, decoder scoreboard, write lanes and the last 7 cycles of the drain, the check engine's flag at all nine rates, line frame period, output sideband, register response, reset rules and counters | `make formal` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
 | Known failures excused only for the checks they list | any other failure of a listed test fails the suite | with deliberate test bugs in a copy of the tree (a model mismatch, an inverted assertion, a simulation and a runner time-out, a crash, an excused check that passes) the listed corner fails the suite each time, and without them it stays a known failure for its acquisition check | `make test` (`runner_known_failure_unit`, `runner_known_failure_planted`, `runner_known_failure_assertion`) |
@@ -357,19 +357,14 @@ Release latency at each rate, target and measurement (`make test`):
 | 7 | 24/35 | 568 | 1,264 | 1,264 |
 | 8 | 2/3 | 584 | 1,296 | 1,296 |
 
-A clean clone of this submission ran `.ci/run` in about 65 minutes on 8
-cores: `make lint` 28 s, `make elab` 2 s, `make test` with coverage builds
-2,887 s (415 passed, 0 failed, the two known failures listed),
-`make coverage-report` 10 s and `make mutants` 1,000 s (85 rows of the three
-blocks: 64 killed, 21 survivors listed), one after the other. In that run
-`make formal` failed: with four proofs at once beside the test suite,
-`check_flag` ran past its limit of 1,500 s. A second run with two at a time
-saw `dec_drain` pass its limit of 300 s, while its tests (415 passed, 0
-failed, 2,849 s, the shaped loop bench without coverage) and coverage report
-passed again. The proofs now run one at a time again with longer limits for
-the longest (`doc/formal.rst`). On a clean clone of the final commit, beside
-that second run's test suite, all 18 passed in 1,882 s, `check_flag` in
-1,299 s. The half hour aimed at is not met (known issues).
+A clean clone of this submission ran `.ci/run` with an empty HOME in about
+71 minutes on 8 cores: `make lint` 24 s, `make elab` 2 s, `make test` with
+coverage builds 3,076 s (456 passed, 0 failed, the two known failures listed
+for their acquisition check), `make coverage-report` 12 s and `make mutants`
+1,162 s (85 rows of the three blocks: 64 killed, 21 survivors listed), one
+after the other. `make formal` ran alongside, one proof at a time, and all 18
+proofs passed (`check_flag` in 1,340 s). The half hour aimed at is not met
+(known issues).
 
 The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
 unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
@@ -395,7 +390,7 @@ whole once, which also times the paths between its units.
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
 | Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
-| CI run time | `.ci/run` takes about 65 minutes on 8 cores, against the half hour aimed at. One run of the suite with coverage builds replaced the two runs of release 1.1, but the suite has grown by the distribution matcher's tests (about 33 CPU minutes, two full-size codecs in its system bench) and the codec's shaped cases, and shared coverage builds of the codec keep several top-level cases waiting. On a machine with 2 cores it would take several times as long. |
+| CI run time | `.ci/run` takes about 71 minutes on 8 cores, against the half hour aimed at. One run of the suite with coverage builds replaced the two runs of release 1.1, but the suite has grown by the distribution matcher's tests (about 33 CPU minutes, two full-size codecs in its system bench) and the codec's shaped cases, and shared coverage builds of the codec keep several top-level cases waiting. On a machine with 2 cores it would take several times as long. |
 | Codec: layouts after the shaped line order | `nyk_enc` was laid out and proved equivalent again with the start mark. The layouts and equivalence runs of `nyk_sync`, `nyk_buf`, `nyk_est` and `nyk_csr` and `make unit-paths` have not been run again since the shaped line order changed them (`doc/timing.rst`, `doc/layout.rst`). |
 | Codec: unit benches in shaped mode | The encoder's and the estimator's unit benches tie the shaping inputs to 0. Shaped mode is checked by the loop bench (`shape_loop_*`) and the top-level cases (`shaped_*`). |
 | Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
