@@ -19,7 +19,7 @@ DM_BUILDS  := $(DM_LIST) $(DM_LIST_Z32)
 # Tool-specific commands (synthesis, its lint, the second simulator)
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy accuracy-est-frames accuracy-dm accuracy-cpr-search synth synth-cpr synth-dm pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab model accuracy accuracy-est-frames accuracy-dm accuracy-cpr-search accuracy-cpr-freq synth synth-cpr synth-dm pnr pnr-cpr unit-paths top-paths equivalence gatelevel gatelevel-cpr mutants formal clean
 
 all: lint elab test
 
@@ -139,6 +139,11 @@ accuracy-dm:
 
 accuracy-cpr-search:
 	$(PYTHON) model/cpr_search.py
+
+accuracy-cpr-freq:
+	mkdir -p $(BUILD_DIR)
+	$(PYTHON) dv/cpr/freq_capture.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/cpr_freq_capture \
+	  --output $(BUILD_DIR)/cpr_freq_capture.txt
 
 synth:
 	$(call SYNTH_CMD,$(TOP),rtl/nyk_fec_z256.f,$(BUILD_DIR)/synth)
