@@ -1,7 +1,7 @@
 Carrier-phase recovery accuracy
 ===============================
 
-The carrier-phase recovery is held to four figures at 200 kHz combined
+The carrier-phase recovery is held to five figures at 200 kHz combined
 linewidth (1.67e-4 of the 1.2 GBd symbol rate):
 
 * its floating-point algorithm needs at most 1.0 dB more Es/N0 than
@@ -10,10 +10,13 @@ linewidth (1.67e-4 of the 1.2 GBd symbol rate):
 * the bit-exact model needs at most 0.2 dB more than the floating-point one,
 * no false correction in 10^5 frames at Es/N0 = 10 dB,
 * no acquisition of a frame-less stream at T = 6, over a run longer than
-  the mean interval between two candidates.
+  the mean interval between two candidates,
+* frequency capture at Es/N0 = 17 dB and LEVEL 24: +-5 MHz from reset and a
+  1 MHz step settled within 20,000 cycles, without an uncorrected slip (see
+  `Frequency capture`_ for the definition of settled).
 
-``make accuracy`` runs ``model/cpr_accuracy.py`` after the codec's accuracy
-scripts. It prints each figure with its target and PASS or FAIL and exits
+The first four are runs of the models. ``make accuracy`` runs
+``model/cpr_accuracy.py`` after the codec's accuracy scripts. It prints each figure with its target and PASS or FAIL and exits
 non-zero when one fails. The full run took 18 minutes on a loaded machine
 with two worker processes (``--jobs``), and ``--part`` runs single groups
 (``--part ab`` alone took 7.5 minutes).
@@ -43,6 +46,11 @@ Results
    * - (d) False acquisition at T = 6
      - 257 candidates, none confirmed, over 3.6e12 beats
      - none confirmed over more than 2.7e10 beats
+     - PASS
+   * - (e) Frequency capture at 17 dB, worst 6,000-cycle mean of the
+       frequency word from 20,000 cycles after reset or a 1 MHz step
+     - 186.5 kHz after reset, 218.4 kHz after the step, 500 runs
+     - within 300 kHz of the offset, no uncorrected slip
      - PASS
 
 Penalties
@@ -148,6 +156,82 @@ The symbols drawn are clean grid points. Their soft sums are often exactly
 0, which biases the combined reading towards 0 bits and made valid words
 commoner (1.6e-5) than the estimate for random bits. The interval above uses
 the estimate, the longer of the two.
+
+Frequency capture
+~~~~~~~~~~~~~~~~~
+
+We measure the capture on the RTL. ``make accuracy-cpr-freq`` runs
+``dv/cpr/freq_capture.py``, which writes cases of the carrier-phase recovery
+bench into the build folder and runs each through ``run_cpr.py``. There are
+500 runs, and each has its own seed. Every run has:
+
+* Es/N0 17 dB and 200 kHz combined linewidth (Wiener phase noise, the same
+  on both polarizations);
+* an input amplitude of 24 and LEVEL written to 24;
+* data and fill frames at rate 8;
+* +5 MHz from reset stepping to +4 MHz, or -5 MHz stepping to -4 MHz, in
+  250 runs each. The step comes 32,000 cycles after reset;
+* a read of FREQUENCY every 100 cycles, judged up to 32,000 cycles after
+  reset or the step.
+
+A run counts only if ``run_cpr.py`` passes it. That means its simulation,
+the bit-exact comparison with the model of every output beat, sideband and
+register access, and the bench's targets. The targets ask that every frame
+is right from acquisition on, except the frames a corrected slip costs,
+which is the absence of an uncorrected slip. Acquisition is allowed up to
+eight headers late here, and its header is reported. Acquisition is a
+target of its own, in the README.
+
+Settled means that, from 20,000 cycles after reset or the step on, the mean
+of the frequency word over every 6,000 cycles (60 consecutive reads) is
+within 300 kHz of the offset. The window is that long because the word
+follows the phase noise. At 200 kHz the channel's own mean frequency over a
+short window is often far from the nominal offset. The script measures that
+channel wander from the bench's phase trace, over the same windows as the
+reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, worst per run from 20,000 to 32,000 cycles after
+     - After reset (500 runs)
+     - After the step (500 runs)
+   * - Mean of 60 reads (6,000 cycles) off the offset: the target
+     - 8.8 to 186.5 kHz, median 70.3
+     - 13.8 to 218.4 kHz, median 67.5
+   * - Mean of 20 reads (2,000 cycles) off the offset
+     - 36.8 to 295.6 kHz, median 134.2
+     - 53.5 to 366.5 kHz, median 133.6; beyond 300 kHz in 2 runs
+   * - Single read off the offset
+     - 111.1 to 413.2 kHz, median 239.3; beyond 300 kHz in 70 runs
+     - 133.6 to 461.5 kHz, median 234.3; beyond 300 kHz in 54 runs
+   * - The channel's own mean frequency over 6,000 cycles, off the offset
+     - 19.4 to 213.9 kHz, median 92.6
+     - 28.4 to 231.7 kHz, median 88.9
+   * - The channel's own mean frequency over 2,000 cycles, off the offset
+     - 102.8 to 386.2 kHz, median 212.1
+     - 101.9 to 459.5 kHz, median 216.2
+
+Every 6,000-cycle mean was within 300 kHz for windows starting 1,804 cycles
+after reset or later, and from 408 cycles after the step. Over all runs the
+block marked 32 corrected slips, and every frame from acquisition on was
+right except the frames those slips cost. All 500 runs had their first
+valid control word in the first frame. The phase was right from the first
+header in 28 runs, from the second in 134, from the third in 321, from the
+fourth in 13 and from the fifth in 4. Acquisition during the pull-in is
+listed in the README's known issues. The run took 475 seconds on 8 cores.
+
+A single read is not a settled value at this linewidth. Most of its spread
+is the channel's own: over 2,000 cycles the channel alone wanders up to
+460 kHz from the offset, further than the word's 2,000-cycle means do.
+Firmware that reports the offset should average the word over 6,000 cycles
+or longer.
+
+The top-level cases ``cpr_freq_plus5`` and ``cpr_freq_minus5_step`` in
+``make test`` run the same offsets at 100 kHz, with an input amplitude and
+LEVEL of 32, on one seed each. They check single reads within 300 kHz from
+20,000 cycles on and acquisition within one header of the first. They are
+regression checks of the loop and do not measure this figure.
 
 Joint-polarization phase search
 -------------------------------
@@ -311,6 +395,8 @@ Not run
 * 10^5 frames through the bit-exact model (see `False corrections`_).
 * Level errors, frequency steps and phase steps in the penalty runs, which
   cover the static offsets of +-5 MHz and 0 only.
+* Frequency capture at any Es/N0 other than 17 dB, at offsets between
+  -5 and +5 MHz, with steps away from zero or with gaps in the input.
 * Rates other than 8, and gaps in the input, in the accuracy runs. Both are
   covered for correctness by the model tests.
 * The joint search in the bit-exact model, with invalid beats or with writes
