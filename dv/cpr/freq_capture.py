@@ -4,6 +4,7 @@ import argparse
 import json
 import os
 import re
+import statistics
 import subprocess
 import sys
 import time
@@ -33,15 +34,17 @@ SYMBOLS_PER_BEAT = 2         # symbol times per beat and polarization
 LEAD = 40
 FILL = 0.25                  # share of fill frames among the peer's frames
 FRAME_SYMBOLS = 2336
-# The step comes 1,816 symbols into frame 54, 32,000 cycles after reset.
-STEP_FRAME, STEP_OFFSET = 54, 1816
-# Acquisition is a target of its own; here it may come late, and the header
+RESET_CYCLES = 10            # the bench's reset at the start of a run
+# The step comes 1,856 symbols into frame 54, 32,000 cycles after reset.
+STEP_FRAME, STEP_OFFSET = 54, 1856
+# Acquisition is a target of its own. Here it may come late, and the header
 # that brought it is reported.
 ACQUIRE_WITHIN = 8
 
 
 def make_case(seed, sign, linewidth, esn0):
     cycles = (LEAD + STEP_FRAME * FRAME_SYMBOLS + STEP_OFFSET) // 4 + SPAN + 300
+    assert (LEAD + STEP_FRAME * FRAME_SYMBOLS + STEP_OFFSET) // 4 == SPAN + RESET_CYCLES
     return {
         "seed": seed,
         "cycles": cycles,
@@ -53,7 +56,7 @@ def make_case(seed, sign, linewidth, esn0):
         "fw": [[4, "wx", "LEVEL", f"{LEVEL:x}"]],
         "status_every": READ_EVERY,
         "counters": [cycles - 100],
-        "expect": {"slips": "any", "free": [[0, 1]], "acquire_within": ACQUIRE_WITHIN},
+        "expect": {"slips": "any", "acquire_within": ACQUIRE_WITHIN},
     }
 
 
@@ -108,16 +111,18 @@ def window_means(own, count):
 
 def measure(run_dir):
     run = cpr_targets.Run(run_dir)
+    transfers = [t for t in run.transfers if t[1] == "R" and t[2] == FREQUENCY_ADDRESS]
+    if any(response for _, _, _, _, response in transfers):
+        raise ValueError("a FREQUENCY read with an error response")
     reads = [(cycle, cpr_targets.signed22(data) * cpr_targets.SYMBOL_RATE / (1 << 22))
-             for cycle, kind, address, data, response in run.transfers
-             if kind == "R" and address == FREQUENCY_ADDRESS and response == 0]
+             for cycle, _, _, data, _ in transfers]
     chan = channel_frequency(run)
     figures = []
     for label, reference, truth, end in phases(run):
         own = [(c - reference, f - truth) for c, f in reads if reference <= c < end]
         judged = [(t, e) for t, e in own if SETTLE <= t < SPAN]
         expected = (SPAN - SETTLE) // READ_EVERY
-        if len(judged) < expected - 2:
+        if len(judged) < expected - 1:
             raise ValueError(f"{label}: {len(judged)} FREQUENCY reads from {SETTLE} to {SPAN} "
                              f"cycles, expected {expected}")
         long_means = window_means(own, WINDOW_READS)
@@ -161,7 +166,20 @@ def measure(run_dir):
 def spread(values):
     values = sorted(values)
     return (f"{values[0] / 1e3:.1f} to {values[-1] / 1e3:.1f} kHz "
-            f"(median {values[len(values) // 2] / 1e3:.1f})")
+            f"(median {statistics.median(values) / 1e3:.1f})")
+
+
+def check_lines(out):
+    """The planned checks of a run and the ones that failed, or None when incomplete."""
+    planned = next((l.split()[1:] for l in out.splitlines() if l.startswith("CHECK-PLAN")), None)
+    results = {}
+    for line in out.splitlines():
+        fields = line.split(maxsplit=3)
+        if len(fields) >= 3 and fields[0] == "CHECK":
+            results[fields[1]] = (fields[2], fields[3] if len(fields) > 3 else "")
+    if planned is None or "CHECK-END" not in out.splitlines() or set(results) != set(planned):
+        return None
+    return {name: detail for name, (verdict, detail) in results.items() if verdict != "PASS"}
 
 
 def main():
@@ -179,7 +197,7 @@ def main():
     case_dir = os.path.join(build_dir, "cases")
     os.makedirs(case_dir, exist_ok=True)
     jobs = []
-    # Each run has its own seed, so that no two runs share their noise.
+    # One seed a run
     for group, (sign, tag) in enumerate(((1, "p"), (-1, "m"))):
         for index in range(args.seeds):
             seed = args.first_seed + group * args.seeds + index
@@ -200,23 +218,28 @@ def main():
         f"reads ({WINDOW_READS * READ_EVERY} cycles) within {TOLERANCE / 1e3:.0f} kHz, judged "
         f"up to {SPAN} cycles after")
     started = time.time()
-    # The first run builds the bench; the others reuse the build.
+    # First run builds the bench
     results = [run_one(jobs[0])]
     with ThreadPool(max(1, args.jobs)) as pool:
         results += pool.map(run_one, jobs[1:])
 
     failed = []
+    lost = []
     rows = []
     total_slips = 0
     acquired_at = {}
     for name, code, out, run_dir in results:
         log = os.path.join(case_dir, name + ".log")
-        if code != 0:
-            reason = [l for l in out.splitlines() if "FAIL" in l or "target " in l]
+        failures = check_lines(out)
+        # A frame left wrong is a miss of this target, and the run is still measured
+        if failures is None or (code != 0) != bool(failures) or set(failures) - {"frames"}:
             failed.append(name)
-            say(f"{name}: run FAILED ({'; '.join(reason[:3]) or 'exit ' + str(code)}), "
-                f"log in {log}")
+            detail = "; ".join(f"{k}: {v}" for k, v in (failures or {}).items())
+            say(f"{name}: run FAILED (exit {code}{', ' + detail if detail else ''}), log in {log}")
             continue
+        if failures:
+            lost.append(name)
+            say(f"{name}: frames left wrong ({failures['frames']})")
         found = re.search(r"acquisition expected at frames \[(\d+)\]", out)
         try:
             if not found:
@@ -264,11 +287,13 @@ def main():
             "of frame k, ACQUIRED from the next header on): " + ", ".join(
                 f"j = {j}, k = {k} in {v} runs" for (j, k), v in sorted(acquired_at.items())))
     missed = sorted({n for n, f in rows if f["window_worst"] > TOLERANCE})
-    verdict = "PASS" if not failed and not missed and rows else "FAIL"
+    verdict = "PASS" if not failed and not missed and not lost and rows else "FAIL"
     if failed:
         say(f"runs failed or not measured: {len(failed)} ({', '.join(failed[:8])})")
-    if missed:
-        say(f"runs missing the target: {len(missed)} ({', '.join(missed[:8])})")
+    say(f"runs with a 6,000-cycle mean beyond {TOLERANCE / 1e3:.0f} kHz: {len(missed)}"
+        + (f" ({', '.join(missed[:8])})" if missed else ""))
+    say(f"runs with a frame from acquisition on left wrong, not explained by a slip mark: "
+        f"{len(lost)}" + (f" ({', '.join(lost)})" if lost else ""))
     say(f"frequency capture {verdict} ({len(jobs)} runs, {time.time() - started:.0f} s)")
     if args.output:
         with open(args.output, "w") as handle:
