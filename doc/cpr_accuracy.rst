@@ -16,8 +16,8 @@ linewidth (1.67e-4 of the 1.2 GBd symbol rate):
   `Frequency capture`_ for the definition of settled).
 
 The first four are runs of the models. ``make accuracy`` runs
-``model/cpr_accuracy.py`` after the codec's accuracy scripts. It prints each figure with its target and PASS or FAIL and exits
-non-zero when one fails. The full run took 18 minutes on a loaded machine
+``model/cpr_accuracy.py`` after the codec's accuracy scripts. It prints each
+figure with its target and PASS or FAIL and exits non-zero when one fails. The full run took 18 minutes on a loaded machine
 with two worker processes (``--jobs``), and ``--part`` runs single groups
 (``--part ab`` alone took 7.5 minutes).
 
@@ -166,72 +166,82 @@ bench into the build folder and runs each through ``run_cpr.py``. There are
 500 runs, and each has its own seed. Every run has:
 
 * Es/N0 17 dB and 200 kHz combined linewidth (Wiener phase noise, the same
-  on both polarizations);
-* an input amplitude of 24 and LEVEL written to 24;
-* data and fill frames at rate 8;
+  on both polarizations)
+* an input amplitude of 24 and LEVEL written to 24
+* data and fill frames at rate 8
 * +5 MHz from reset stepping to +4 MHz, or -5 MHz stepping to -4 MHz, in
-  250 runs each. The step comes 32,000 cycles after reset;
+  250 runs each, with the step 32,000 cycles after reset
 * a read of FREQUENCY every 100 cycles, judged up to 32,000 cycles after
-  reset or the step.
+  reset or the step
 
-A run counts only if ``run_cpr.py`` passes it. That means its simulation,
-the bit-exact comparison with the model of every output beat, sideband and
-register access, and the bench's targets. The targets ask that every frame
-is right from acquisition on, except the frames a corrected slip costs,
-which is the absence of an uncorrected slip. Acquisition is allowed up to
-eight headers late here, and its header is reported. Acquisition is a
-target of its own, in the README.
+Each run must pass its simulation, the bit-exact comparison with the model
+of every output beat, sideband and register access, and the bench's targets.
+Every frame from acquisition on must be right, except the frame before each
+header that carries a slip mark. A wrong frame is counted as a miss of the
+target, and the run is still measured. Acquisition may come up to eight
+headers late here, and its header is reported, because acquisition is a
+target of its own.
 
 Settled means that, from 20,000 cycles after reset or the step on, the mean
-of the frequency word over every 6,000 cycles (60 consecutive reads) is
-within 300 kHz of the offset. The window is that long because the word
-follows the phase noise. At 200 kHz the channel's own mean frequency over a
-short window is often far from the nominal offset. The script measures that
-channel wander from the bench's phase trace, over the same windows as the
-reads.
+of the frequency word over every sliding window of 60 consecutive reads
+(6,000 cycles) is within 300 kHz of the offset. The window is that long
+because at 200 kHz the channel's own mean frequency over a short window is
+often far from the nominal offset. The script measures this wander from the
+bench's phase trace, over the same windows as the reads.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure, worst per run from 20,000 to 32,000 cycles after
+   * - Worst per run, 20,000 to 32,000 cycles after
      - After reset (500 runs)
      - After the step (500 runs)
-   * - Mean of 60 reads (6,000 cycles) off the offset: the target
+   * - Mean of 60 reads off the offset (target)
      - 8.8 to 186.5 kHz, median 70.3
-     - 13.8 to 218.4 kHz, median 67.5
+     - 13.8 to 218.5 kHz, median 67.5
    * - Mean of 20 reads (2,000 cycles) off the offset
-     - 36.8 to 295.6 kHz, median 134.2
-     - 53.5 to 366.5 kHz, median 133.6; beyond 300 kHz in 2 runs
+     - 36.8 to 295.6 kHz, median 134.0
+     - 54.2 to 366.7 kHz, median 133.7, beyond 300 kHz in 2 runs
    * - Single read off the offset
-     - 111.1 to 413.2 kHz, median 239.3; beyond 300 kHz in 70 runs
-     - 133.6 to 461.5 kHz, median 234.3; beyond 300 kHz in 54 runs
-   * - The channel's own mean frequency over 6,000 cycles, off the offset
-     - 19.4 to 213.9 kHz, median 92.6
-     - 28.4 to 231.7 kHz, median 88.9
-   * - The channel's own mean frequency over 2,000 cycles, off the offset
-     - 102.8 to 386.2 kHz, median 212.1
-     - 101.9 to 459.5 kHz, median 216.2
+     - 111.1 to 413.2 kHz, median 239.3, beyond 300 kHz in 70 runs
+     - 133.6 to 461.5 kHz, median 234.3, beyond 300 kHz in 54 runs
+   * - The channel's mean frequency over 6,000 cycles, off the offset
+     - 20.6 to 213.9 kHz, median 92.5
+     - 28.4 to 231.7 kHz, median 88.8
+   * - The channel's mean frequency over 2,000 cycles, off the offset
+     - 102.8 to 386.2 kHz, median 212.6
+     - 101.9 to 459.5 kHz, median 216.1
 
-Every 6,000-cycle mean was within 300 kHz for windows starting 1,804 cycles
-after reset or later, and from 408 cycles after the step. Over all runs the
-block marked 32 corrected slips, and every frame from acquisition on was
-right except the frames those slips cost. All 500 runs had their first
-valid control word in the first frame. The phase was right from the first
-header in 28 runs, from the second in 134, from the third in 321, from the
-fourth in 13 and from the fifth in 4. Acquisition during the pull-in is
-listed in the README's known issues. The run took 475 seconds on 8 cores.
+The frequency word met the settled target in every run. Every 6,000-cycle
+mean was within 300 kHz for windows starting 1,804 cycles after reset or
+later, and from 398 cycles after the step. Over 2,000 cycles the channel
+alone wandered up to 460 kHz from the offset, further than the word's own
+2,000-cycle means did.
 
-A single read is not a settled value at this linewidth. Most of its spread
-is the channel's own: over 2,000 cycles the channel alone wanders up to
-460 kHz from the offset, further than the word's 2,000-cycle means do.
-Firmware that reports the offset should average the word over 6,000 cycles
-or longer.
+The slip clause was missed in 6 runs. All 500 runs had their first valid
+control word in the first frame. The phase was right at the first header in
+28 runs, at the second in 134, at the third in 321, at the fourth in 13 and
+at the fifth in 4. In 6 of the 28 runs that acquired at the first header,
+the first frame was lost with no slip mark. We compared the quadrant of the
+output with the sent symbols through those six frames. While the frequency
+loop was still pulling in, one or both polarizations slipped one or more
+quarter turns away from the right quadrant and came back to it before the
+second header, so the header found nothing to correct. Every other frame
+from acquisition on was right, except the frames before the 35 headers that
+carried slip marks. The late acquisitions and the lost first frames are
+listed in the README's known issues.
+
+The run took 1,775 seconds on 8 cores, which it shared with a run of the
+test suite. Alone on the machine, a run of the same size took 475 seconds.
+
+A single read is not a settled value at this linewidth. Firmware that
+reports the offset should average the word over 6,000 cycles or longer.
 
 The top-level cases ``cpr_freq_plus5`` and ``cpr_freq_minus5_step`` in
 ``make test`` run the same offsets at 100 kHz, with an input amplitude and
 LEVEL of 32, on one seed each. They check single reads within 300 kHz from
-20,000 cycles on and acquisition within one header of the first. They are
-regression checks of the loop and do not measure this figure.
+20,000 cycles on and acquisition within one header of the first, and leave
+the first frame unjudged. They are regression checks of the loop and do not
+measure this figure.
 
 Joint-polarization phase search
 -------------------------------

@@ -82,10 +82,10 @@ transmitted line and the scripted channel, never from the block:
   HEADER_SLOT for slot 2, and on no other beat.
 * In a case that asks for it, every FREQUENCY read at least 20,000 cycles
   after an offset change is within 300 kHz of the channel's offset. The
-  cases that ask run at 100 kHz linewidth, where single reads are that
-  close. The frequency capture target at 200 kHz is a mean over 6,000
-  cycles, measured over 500 seeds by ``make accuracy-cpr-freq``
-  (carrier-phase recovery accuracy, section Frequency capture).
+  cases that ask run at 100 kHz linewidth. The frequency capture target at
+  200 kHz is a mean over 6,000 cycles, measured over 500 seeds by
+  ``make accuracy-cpr-freq`` (carrier-phase recovery accuracy, section
+  Frequency capture).
 * Counters and the final STATE read by the firmware match the case.
 
 In the system test the output of ``nyk_cpr`` goes through a max-log 16QAM
@@ -160,7 +160,8 @@ Directed and random tests
      - +5 MHz and -5 MHz from reset, a 1 MHz step in traffic, at 17 dB,
        100 kHz linewidth, input amplitude and LEVEL 32
      - Every FREQUENCY read from 20,000 cycles after reset or the step on
-       within 300 kHz, acquisition within one header, every slip corrected
+       within 300 kHz, acquisition within one header, every slip corrected,
+       the first frame not judged
      - Frequency loop
    * - ``cpr_regs_traffic``
      - LEVEL, LOOP_GAIN, HEADER_CONFIG, FREQUENCY and every CONTROL bit
