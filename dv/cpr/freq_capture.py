@@ -83,6 +83,8 @@ def phases(run):
     initial = [v for c, v in changes if c <= first]
     if len(steps) != 1 or not initial:
         raise ValueError(f"frequency events {changes}, expected one at reset and one step")
+    if steps[0][0] - first != SPAN:
+        raise ValueError(f"step {steps[0][0] - first} cycles after reset, expected {SPAN}")
     return [("reset", first, initial[-1], steps[0][0]), ("step", steps[0][0], steps[0][1], end)]
 
 
@@ -232,7 +234,10 @@ def main():
         log = os.path.join(case_dir, name + ".log")
         failures = check_lines(out)
         # A frame left wrong is a miss of this target, and the run is still measured
-        if failures is None or (code != 0) != bool(failures) or set(failures) - {"frames"}:
+        frames = (failures or {}).get("frames", "")
+        wrong = "leave with wrong hard decisions" in frames and "more)" not in frames
+        if (failures is None or (code != 0) != bool(failures) or set(failures) - {"frames"}
+                or (failures and not wrong)):
             failed.append(name)
             detail = "; ".join(f"{k}: {v}" for k, v in (failures or {}).items())
             say(f"{name}: run FAILED (exit {code}{', ' + detail if detail else ''}), log in {log}")
