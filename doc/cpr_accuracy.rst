@@ -16,8 +16,9 @@ linewidth (1.67e-4 of the 1.2 GBd symbol rate):
   `Frequency capture`_ for the definition of settled).
 
 The first four are runs of the models. ``make accuracy`` runs
-``model/cpr_accuracy.py`` after the codec's accuracy scripts. It prints each
-figure with its target and PASS or FAIL and exits non-zero when one fails. The full run took 18 minutes on a loaded machine
+``model/cpr_accuracy.py`` after the codec's accuracy scripts. It prints
+each figure with its target and PASS or FAIL and exits non-zero when one
+fails. The full run took 18 minutes on a loaded machine
 with two worker processes (``--jobs``), and ``--part`` runs single groups
 (``--part ab`` alone took 7.5 minutes).
 
@@ -49,9 +50,10 @@ Results
      - PASS
    * - (e) Frequency capture at 17 dB, worst 6,000-cycle mean of the
        frequency word from 20,000 cycles after reset or a 1 MHz step
-     - 186.5 kHz after reset, 218.4 kHz after the step, 500 runs
+     - 186.5 kHz after reset, 218.5 kHz after the step, 500 runs; the
+       first frame lost with no slip mark in 6 runs
      - within 300 kHz of the offset, no uncorrected slip
-     - PASS
+     - FAIL
 
 Penalties
 ~~~~~~~~~
@@ -213,9 +215,7 @@ bench's phase trace, over the same windows as the reads.
 
 The frequency word met the settled target in every run. Every 6,000-cycle
 mean was within 300 kHz for windows starting 1,804 cycles after reset or
-later, and from 398 cycles after the step. Over 2,000 cycles the channel
-alone wandered up to 460 kHz from the offset, further than the word's own
-2,000-cycle means did.
+later, and from 398 cycles after the step.
 
 The slip clause was missed in 6 runs. All 500 runs had their first valid
 control word in the first frame. The phase was right at the first header in
@@ -223,15 +223,15 @@ control word in the first frame. The phase was right at the first header in
 at the fifth in 4. In 6 of the 28 runs that acquired at the first header,
 the first frame was lost with no slip mark. We compared the quadrant of the
 output with the sent symbols through those six frames. While the frequency
-loop was still pulling in, one or both polarizations slipped one or more
-quarter turns away from the right quadrant and came back to it before the
-second header, so the header found nothing to correct. Every other frame
-from acquisition on was right, except the frames before the 35 headers that
+loop was still pulling in, the phase of one or both polarizations fell
+behind by four quarter turns in the sense of the offset, a whole turn (two
+in one polarization of one run). A whole turn leaves the quadrant right, so
+the second header had nothing to correct. Every other frame from
+acquisition on was right, except the frames before the 35 headers that
 carried slip marks. The late acquisitions and the lost first frames are
 listed in the README's known issues.
 
-The run took 1,775 seconds on 8 cores, which it shared with a run of the
-test suite. Alone on the machine, a run of the same size took 475 seconds.
+The run took 731 seconds on 8 cores.
 
 A single read is not a settled value at this linewidth. Firmware that
 reports the offset should average the word over 6,000 cycles or longer.
@@ -405,8 +405,9 @@ Not run
 * 10^5 frames through the bit-exact model (see `False corrections`_).
 * Level errors, frequency steps and phase steps in the penalty runs, which
   cover the static offsets of +-5 MHz and 0 only.
-* Frequency capture at any Es/N0 other than 17 dB, at offsets between
-  -5 and +5 MHz, with steps away from zero or with gaps in the input.
+* Frequency capture at any Es/N0 other than 17 dB, at any linewidth other
+  than 200 kHz, at any LEVEL other than 24, at offsets between -5 and
+  +5 MHz, with steps away from zero or with gaps in the input.
 * Rates other than 8, and gaps in the input, in the accuracy runs. Both are
   covered for correctness by the model tests.
 * The joint search in the bit-exact model, with invalid beats or with writes

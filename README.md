@@ -146,11 +146,11 @@ named:
 | Latency | fixed, identical for every symbol and setting, at most 64 cycles | 64 cycles, every output cycle (valid, symbols, sideband, `irq`) and every register read bit-exact with the model in every top-level case | `make test` (`cpr_*`, through `dv/scripts/cpr_check.py`) |
 | Phase-noise penalty, 200 kHz, offsets 0 and +-5 MHz, BER 2e-2 | at most 1.0 dB over known-phase detection (12.71 dB) | 0.94 dB (0 MHz), 0.97 dB (-5 MHz), 1.03 dB (+5 MHz); 0.28 dB without the bursts of the block's own slips | `make accuracy` |
 | Fixed-point penalty over the floating-point model, same B, W and loop | at most 0.2 dB, with the RTL bit-exact at the corner points | -0.04 to 0.07 dB (level A = 24); the RTL bit-exact with the model at 200 kHz, 13.7 dB and 0, +5 and -5 MHz | `make accuracy`, `make test` (`cpr_corner_200k_*`) |
-| Frequency capture, Es/N0 17 dB, 200 kHz combined linewidth, LEVEL 24 | +-5 MHz from reset and a 1 MHz step settled within 20,000 cycles (from 20,000 cycles after reset or the step on, the mean of the frequency word over every sliding window of 60 reads, one each 100 cycles, within 300 kHz of the offset), no uncorrected slip | missed (known issues). 500 runs, a seed each, +5 to +4 MHz and -5 to -4 MHz, judged to 32,000 cycles after: settled in every run, the worst 6,000-cycle mean per run 8.8 to 186.5 kHz off after reset (median 70.3) and 13.8 to 218.5 kHz after the step (median 67.5). Single reads follow the phase noise and reach 461.5 kHz off. In 6 runs the first frame was lost to slips during the pull-in that reverted before the next header, with no slip mark. Every run bit-exact with the model | `make accuracy-cpr-freq` |
+| Frequency capture, Es/N0 17 dB, 200 kHz combined linewidth, LEVEL 24 | +-5 MHz from reset and a 1 MHz step settled within 20,000 cycles (from 20,000 cycles after reset or the step on, the mean of the frequency word over every sliding window of 60 reads, one each 100 cycles, within 300 kHz of the offset), no uncorrected slip | missed. 500 runs, a seed each, +5 to +4 MHz and -5 to -4 MHz, judged to 32,000 cycles after: settled in every run, the worst 6,000-cycle mean per run 8.8 to 186.5 kHz off after reset (median 70.3) and 13.8 to 218.5 kHz after the step (median 67.5). Single reads reach 461.5 kHz off. In 6 runs the first frame was lost with no slip mark (known issues). Every run bit-exact with the model | `make accuracy-cpr-freq` |
 | Slips | a quarter, half or three-quarter turn in either polarization or both corrected from the first header after it with a valid control word; only that frame lost through the codec | every scripted and spontaneous slip corrected at the next header; through the demapper and the codec only the frame of each slip lost, every other frame delivered on time | `make test` (`cpr_slip_*`, `cpr_step_*`, `cpr_cr01_slip_ber`, `cpr_system_*`) |
 | False corrections at 10 dB, 200 kHz | none in 10^5 frames | none in 104,400 frames (floating-point model, 49,440 true corrections), none in 2,000 frames of the bit-exact model | `make accuracy` |
 | False acquisition of a frame-less stream at T = 6 | never | 257 candidates, none confirmed | `make accuracy`, `cpr_cr04_frameless` |
-| Acquisition | both polarizations right from the first header with a valid word, acquired flag at the confirming header | every rotation pair, in data and fill frames, right from the first header at 18 dB; during a pull-in from +-5 MHz at 200 kHz: at 13.7 dB not before the fourth header, at 17 dB at the first header in 28 of 500 runs, the second in 134, the third in 321, the fourth or fifth in 17 (known issues) | `make test` (`cpr_acquire_rotations`, `cpr_corner_200k_*`), `make accuracy-cpr-freq` |
+| Acquisition | both polarizations right from the first header with a valid word, acquired flag at the confirming header | missed during pull-in (known issues). Every rotation pair, in data and fill frames, right from the first header at 18 dB. During a pull-in from +-5 MHz at 200 kHz: at 13.7 dB not before the fourth header, at 17 dB at the first header in 28 of 500 runs, the second in 134, the third in 321, the fourth or fifth in 17 | `make test` (`cpr_acquire_rotations`, `cpr_corner_200k_*`), `make accuracy-cpr-freq` |
 | Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | -2 ps, missed on the frequency loop of `nyk_cpr_phase` (known issues); 87,461 cells, 20,729 registers, 13,529 um2 | `make synth-cpr` |
 | Worst setup slack after layout, six units, slow / fast corner | at least 0 ps | +107.0 ps (`nyk_cpr_phase`) / +753.1 ps (`nyk_cpr_csr`) | `make pnr-cpr` |
 | Worst hold slack after layout, six units, slow / fast corner | at least 0 ps | +50.2 ps (`nyk_cpr_csr`) / +7.0 ps (`nyk_cpr_rotate`) | `make pnr-cpr` |
@@ -284,7 +284,7 @@ alongside (several proofs at a time). Other targets:
 | `make accuracy` | decoder, estimator (standard and shaped), carrier-phase recovery and shaping-gain runs of the models (outside CI, about an hour) |
 | `make accuracy-est-frames` | the estimator model on 20,000 single frames at each of 32 points on the edges of the range, with the rate beyond 0.3 dB (outside CI, about 45 CPU minutes on three cores) |
 | `make accuracy-dm` | the shaping gain of the distribution matcher alone (outside CI, about 4 to 9 minutes) |
-| `make accuracy-cpr-freq` | the carrier-phase recovery's frequency capture on the RTL: 500 runs of the bench from +-5 MHz with a 1 MHz step at 17 dB and 200 kHz, each through `run_cpr.py` with the model's comparison, FAIL today for the slips during pull-in in the known issues (outside CI, about 8 minutes on 8 cores) |
+| `make accuracy-cpr-freq` | the carrier-phase recovery's frequency capture on the RTL: 500 runs of the bench from +-5 MHz with a 1 MHz step at 17 dB and 200 kHz, each through `run_cpr.py` with the model's comparison, FAIL today for the slips during pull-in in the known issues (outside CI, about 12 minutes on 8 cores) |
 | `make accuracy-cpr-search` | the carrier-phase recovery's per-polarization and joint phase searches compared in the floating-point model (outside CI, about 10 minutes) |
 | `make synth` | synthesis of the full-size design at 600 MHz on ASAP7 (outside CI, about 4 minutes) |
 | `make synth-cpr` | synthesis of the carrier-phase recovery at 600 MHz on ASAP7 (outside CI, about 3 minutes) |
@@ -411,6 +411,6 @@ whole once, which also times the paths between its units.
 | Carrier-phase recovery: paths between units | Each unit is laid out against the port budgets alone, and no check adds the two halves of the paths between its units. These paths are timed only in the layout of the whole block, which passes. |
 | Carrier-phase recovery: synthesis margin | The block misses 600 MHz by 2 ps in the layout estimate of `make synth-cpr`, on the frequency loop of `nyk_cpr_phase` (a 22-bit add and its clamp), which meets by 6.9 ps in its own unit but is timed again with the longer wires of the larger die. The layout of the whole block meets on the same path with 77.3 ps to spare. The synthesis trades any time to spare for area, so its estimate stays within a few picoseconds of zero. Of the paths from tables into multipliers, the oscillator's from its sine table is the worst with ideal clocks before repair (-138 ps), and the rotator's and the phase search's are now split over two stages. |
 | Carrier-phase recovery: acquisition during pull-in | With +-5 MHz from reset at 13.7 dB and 200 kHz the first candidate comes only at the fourth or fifth header, while the frequency loop pulls in, so `cpr_corner_200k_plus5` and `cpr_corner_200k_minus5` fail their acquisition check (allowed: two headers) and are listed as known failures for that check alone. Their simulation, the model comparison of every output beat, sideband and register access, and every other target check must pass, or the suite fails (`make test`). At 17 dB and 200 kHz the first valid control word comes in the first frame in all 500 runs of `make accuracy-cpr-freq`, yet only 28 runs acquire at that header and most at the third (the Acquisition row). At 100 kHz `cpr_freq_plus5` and `cpr_freq_minus5_step` acquire at the first or second header. |
-| Carrier-phase recovery: slips during pull-in | From +-5 MHz at 17 dB and 200 kHz, 6 of the 28 runs of `make accuracy-cpr-freq` that acquire at the first header lose the first frame with no slip mark. While the frequency loop pulls in, one or both polarizations slip one or more quarter turns and come back to the right quadrant before the second header, so that header has nothing to correct. The frequency capture target counts this as an uncorrected slip and is missed. The same pull-in in runs that acquire later falls before acquisition and is not judged. The bench's `cpr_freq_*` cases leave the first frame unjudged. |
+| Carrier-phase recovery: slips during pull-in | From +-5 MHz at 17 dB and 200 kHz, 6 of the 28 runs of `make accuracy-cpr-freq` that acquire at the first header lose the first frame with no slip mark. While the frequency loop pulls in, the phase of one or both polarizations falls behind by a whole turn, four quarter turns in the sense of the offset (two turns in one polarization of one run). A whole turn leaves the quadrant right, so the second header has nothing to correct. The frequency capture target counts this as an uncorrected slip and is missed. Frames before acquisition are not judged, and the bench's `cpr_freq_*` cases leave the first frame unjudged. |
 | Carrier-phase recovery: register block | `nyk_cpr_csr` repeats the AXI4-Lite handshake logic of the codec's `nyk_csr` instead of sharing one module with it. The codec's register block was left as released, because its proofs and mutant rows point at its lines. The block's testbench likewise repeats parts of the codec's. |
 | Carrier-phase recovery: mutant M49 | Waived: its extra loop pass writes past the end of an array, which the simulators drop, and neither equivalence frontend here finished a proof of it (`dv/mutants/known_survivors.txt`). |
