@@ -353,10 +353,11 @@ malformed entries) and reads back the result lines of ``run_cpr.py``.
    * - The testbench's error count starting at 1
      - ``cpr_corner_200k_plus5``
      - FAIL on ``simulation`` (``TB_RESULT errors=1``)
-   * - A simulation time-out of 1 s in the case
+   * - A simulation time-out of 1 s in the case, which is made a hundred
+       times longer
      - ``cpr_corner_200k_plus5``
      - FAIL on ``simulation`` (time-out)
-   * - A runner time-out of 2 s
+   * - A runner time-out of 2 s, with the case made a hundred times longer
      - ``cpr_corner_200k_plus5``
      - FAIL (time-out)
    * - A crash of the target checks

@@ -35,13 +35,18 @@ PLANTS = {
           "int              errors = 1;")],
         LISTED, [], "FAIL", "check simulation failed"),
     "sim_timeout": (
-        "the case gives the simulation 1 s, which it needs more than",
+        "the case gives the simulation 1 s and a hundred times its length, so it needs "
+        "far more",
         [("dv/tests/cases/cpr_corner_200k_plus5.json", '"seed": 302,',
-          '"seed": 302,\n "timeout": 1,')],
+          '"seed": 302,\n "timeout": 1,'),
+         ("dv/tests/cases/cpr_corner_200k_plus5.json", '"cycles": 30000,',
+          '"cycles": 3000000,')],
         LISTED, [], "FAIL", "check simulation failed: time-out"),
     "runner_timeout": (
-        "the suite runner gives the test 2 s",
-        [], LISTED, ["--timeout", "2"], "FAIL", "time-out"),
+        "the suite runner gives the test 2 s, and the case is a hundred times its length",
+        [("dv/tests/cases/cpr_corner_200k_plus5.json", '"cycles": 30000,',
+          '"cycles": 3000000,')],
+        LISTED, ["--timeout", "2"], "FAIL", "time-out"),
     "crash": (
         "the target checks read a run folder that does not exist, so the runner crashes",
         [("dv/cpr/cpr_targets.py", "    run = Run(folder)\n", "    run = Run(folder + '.gone')\n")],
