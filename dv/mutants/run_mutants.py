@@ -121,6 +121,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    parser.add_argument("--test", default="", help="run this suite test instead of each row's own")
     args = parser.parse_args()
 
     with open(os.path.join(HERE, "mutants.csv")) as handle:
@@ -131,6 +132,8 @@ def main():
     chosen = [row for row in rows if args.all or row["unit"] in enabled]
     if args.only:
         chosen = [row for row in chosen if row["id"] in args.only.split(",")]
+    if args.test:
+        chosen = [dict(row, test=args.test) for row in chosen]
     os.makedirs(WORK, exist_ok=True)
 
     failures = 0
