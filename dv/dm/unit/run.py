@@ -159,10 +159,11 @@ def frame_schedule(count, block, first, frame_gap):
     return cycles
 
 
-CASES = ("exhaustive", "random", "errors", "burst", "crowd", "reset")
+CASES = ("exhaustive", "random", "errors", "burst", "crowd", "reset", "quiet")
+COUNT_MAX = 255  # positions left of a lane state, all ones
 
 
-def make_case(name, block, seed):
+def make_case(name, block, seed, sizing):
     """Matcher blocks (earliest cycle, W, x), dematcher blocks (cycle, W, bits) and whether they loop."""
     rng = np.random.default_rng(seed)
     weights = list(range(1, block // 2 + 1))
@@ -231,6 +232,17 @@ def make_case(name, block, seed):
             dematch_blocks.append((cycle, weight, arith.match(x, arith.size(block, weight), weight, block)))
         match_blocks = [(0, weight, x) for weight, x in random_inputs(rng, block, 2, weights)]
         match_blocks += [(stop, weight, x) for weight, x in random_inputs(rng, block, 0, weights)]
+    elif name == "quiet":
+        # One block in each unit just after reset and one received block after
+        # a quiet spell. A lane state left over from the reset would count
+        # down from COUNT_MAX steps in that spell and give a result of its own.
+        weight = block // 4
+        k = arith.size(block, weight)
+        first, second = random_value(rng, k), random_value(rng, k)
+        late = 10 + (COUNT_MAX + 50) * sizing["rx_interleave"]
+        match_blocks = [(10, weight, first)]
+        dematch_blocks = [(10, weight, arith.match(first, k, weight, block)),
+                          (late, weight, arith.match(second, k, weight, block))]
     return match_blocks, dematch_blocks, loop
 
 
@@ -410,7 +422,7 @@ def main():
         if os.path.exists(os.path.join(folder, stale)):
             os.remove(os.path.join(folder, stale))
 
-    match_blocks, dematch_blocks, loop = make_case(args.case, block, args.seed)
+    match_blocks, dematch_blocks, loop = make_case(args.case, block, args.seed, sizing)
     write_case(folder, block, match_blocks, dematch_blocks)
     command = [binary, f"+data={folder}"] + (["+loop"] if loop else [])
     if args.case == "reset":
