@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D NYK_LIFT=32 -I rtl_gold rtl_gold/nyk_dm_dematch_index.v rtl_gate/nyk_dm_dematch_index.v miter.sv --top nyk_dm_dematch_index_miter
+prep -top nyk_dm_dematch_index_miter
+
+[files]
+rtl_gold
+rtl_gate
+miter.sv
