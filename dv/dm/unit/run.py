@@ -224,7 +224,7 @@ def make_case(name, block, seed, sizing):
         # Blocks in every lane when the reset comes; both units take new
         # blocks from the first cycle after it.
         inputs = random_inputs(rng, block, 1, weights)
-        start, stop = reset_window(block)
+        start, stop = reset_window(block, sizing)
         cycles = frame_schedule(6 * BLOCKS_PER_FRAME, block, 10, 200)
         cycles = sorted({cycle for cycle in cycles if not start - 2 <= cycle < stop} | {stop, stop + 1})
         for cycle in cycles:
@@ -246,9 +246,9 @@ def make_case(name, block, seed, sizing):
     return match_blocks, dematch_blocks, loop
 
 
-def reset_window(block):
+def reset_window(block, sizing):
     """Cycles of the reset in traffic: from the first, up to the second."""
-    start = 2 * block * SIZING["rx_interleave"] + 37
+    start = 2 * block * sizing["rx_interleave"] + 37
     return start, start + 3
 
 
@@ -426,7 +426,7 @@ def main():
     write_case(folder, block, match_blocks, dematch_blocks)
     command = [binary, f"+data={folder}"] + (["+loop"] if loop else [])
     if args.case == "reset":
-        start, stop = reset_window(block)
+        start, stop = reset_window(block, sizing)
         command += [f"+reset_at={start}", f"+reset_length={stop - start}"]
     if COVERAGE:
         os.makedirs(COVERAGE, exist_ok=True)
@@ -447,7 +447,7 @@ def main():
     records = read_trace(os.path.join(folder, "trace.txt"))
     checks = Checks()
     if args.case == "reset":
-        check_reset(checks, records, block, sizing, match_blocks, *reset_window(block))
+        check_reset(checks, records, block, sizing, match_blocks, *reset_window(block, sizing))
         tx_lanes = len({fields[1] for fields in records["S"]})
         rx_lanes = len({fields[1] for fields in records["T"]})
         errors = waited = 0
