@@ -32,7 +32,7 @@ module nyk_csr_miter (
 );
 
   localparam OUTPUTS_W = 1 + 1 + 2 + 1 + 1 + 32 + 2 + 1 + 1 + 1 + `NYK_RATE_W + 1 + 5 + 16 +
-      `NYK_EXT_MAX * 16 + 16;
+      `NYK_EXT_MAX * 16 + 16 + 1 + `NYK_SHAPE_PRIOR_W + 16;
 
   wire [OUTPUTS_W-1:0] gold_outputs;
   wire [OUTPUTS_W-1:0] gate_outputs;
@@ -68,6 +68,9 @@ module nyk_csr_miter (
       .cfg_lane_class        (outputs[68:53]), \
       .cfg_threshold         (outputs[196:69]), \
       .cfg_hysteresis        (outputs[212:197]), \
+      .cfg_shaped            (outputs[213]), \
+      .cfg_prior             (outputs[214+:`NYK_SHAPE_PRIOR_W]), \
+      .cfg_shape_offset      (outputs[214+`NYK_SHAPE_PRIOR_W+:16]), \
       .rx_locked             (rx_locked), \
       .rx_rate               (rx_rate), \
       .tx_rate               (tx_rate), \
@@ -118,6 +121,9 @@ module nyk_csr_miter (
       assert (gold.lane_class_reg == gate.lane_class_reg);
       assert (gold.hysteresis_shadow_reg == gate.hysteresis_shadow_reg);
       assert (gold.hysteresis_reg == gate.hysteresis_reg);
+      assert (gold.shaped_reg == gate.shaped_reg);
+      assert (gold.prior_reg == gate.prior_reg);
+      assert (gold.shape_offset_reg == gate.shape_offset_reg);
       assert (gold.irq_status_reg == gate.irq_status_reg);
       assert (gold.irq_enable_reg == gate.irq_enable_reg);
       assert (gold.irq_reg == gate.irq_reg);

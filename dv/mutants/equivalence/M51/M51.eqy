@@ -1,15 +1,0 @@
-[gold]
-read_verilog -I rtl_gold rtl_gold/nyk_cpr_bps_metric.v
-prep -top nyk_cpr_bps_metric
-memory_map
-
-[gate]
-read_verilog -I rtl_gate rtl_gate/nyk_cpr_bps_metric.v
-prep -top nyk_cpr_bps_metric_mutant
-memory_map
-rename nyk_cpr_bps_metric_mutant nyk_cpr_bps_metric
-
-[strategy sby]
-use sby
-depth 5
-engine smtbmc bitwuzla
