@@ -130,6 +130,7 @@ module nyk_sync_tracker_miter #(
       assert (gold.u_request.peer_request_reg == gate.u_request.peer_request_reg);
       assert (gold.u_start.start_now_reg == gate.u_start.start_now_reg);
       assert (gold.u_start.late_valid_reg == gate.u_start.late_valid_reg);
+      assert (gold.u_start.late_pointer_reg == gate.u_start.late_pointer_reg);
       if (gold.heard_second_reg != gate.heard_second_reg) assert (!gold.heard_valid_reg[1]);
     end
   end
