@@ -5,8 +5,22 @@ set -u
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 HERE="$ROOT/dv/mutants/equivalence"
 WORK="$ROOT/build/equiv"
+PARALLEL=1  # mutants proved at once
+EQY_JOBS=2  # partitions of one eqy run at once
+
+usage() {
+  echo "usage: prove.sh [-j mutants at once] [mutant ...]" >&2
+  exit 2
+}
+while getopts j: option; do
+  case $option in
+    j) PARALLEL=$OPTARG ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+[[ $PARALLEL =~ ^[1-9][0-9]*$ ]] || usage
 MUTANTS="${*:-M12 M17 M18 M20 M21 M24 M29 M30 M37 M40 M48 M51 M53 M57 M58}"
-JOBS=2
 
 # STAGING
 # Every mutant gets the original RTL as gold and a mutated copy as gate. The
@@ -44,26 +58,55 @@ PY
 }
 
 # RUNS
-status=0
-for id in $MUTANTS; do
+# One mutant: stage it, then run every proof file in its folder
+prove() {
+  local id=$1 dir=$WORK/$1 status=0 proofs=0 config name start
   if ! stage "$id"; then
     echo "$id FAIL (staging)"
-    status=1
-    continue
+    return 1
   fi
-  for config in "$WORK/$id"/*.eqy "$WORK/$id"/*.sby; do
+  for config in "$dir"/*.eqy "$dir"/*.sby; do
     [ -e "$config" ] || continue
     name=$(basename "$config")
+    proofs=$((proofs + 1))
+    start=$SECONDS
     case "$config" in
-      *.eqy) (cd "$WORK/$id" && eqy -f -j "$JOBS" "$name") > "$WORK/$id/${name%.*}.log" 2>&1 ;;
-      *.sby) (cd "$WORK/$id" && sby -f "$name") > "$WORK/$id/${name%.*}.log" 2>&1 ;;
+      *.eqy) (cd "$dir" && eqy -f -j "$EQY_JOBS" "$name") > "$dir/${name%.*}.log" 2>&1 ;;
+      *.sby) (cd "$dir" && sby -f "$name") > "$dir/${name%.*}.log" 2>&1 ;;
     esac
     if [ $? -eq 0 ]; then
-      echo "$id ${name%.*} PASS"
+      echo "$id ${name%.*} PASS ($((SECONDS - start)) s)"
     else
       echo "$id ${name%.*} FAIL (see build/equiv/$id/${name%.*}.log)"
       status=1
     fi
   done
+  if [ "$proofs" -eq 0 ]; then
+    echo "$id FAIL (no proof files)"
+    status=1
+  fi
+  return $status
+}
+
+# Each mutant runs in the background with its result lines in a file of its
+# own, which is printed whole when the mutant ends.
+mkdir -p "$WORK"
+status=0
+declare -A running=()
+collect() {
+  local pid rc
+  wait -n -p pid
+  rc=$?
+  cat "$WORK/${running[$pid]}.result"
+  [ "$rc" -eq 0 ] || status=1
+  unset "running[$pid]"
+}
+for id in $MUTANTS; do
+  [ "${#running[@]}" -lt "$PARALLEL" ] || collect
+  prove "$id" > "$WORK/$id.result" 2>&1 &
+  running[$!]=$id
+done
+while [ "${#running[@]}" -gt 0 ]; do
+  collect
 done
 exit $status
