@@ -1,4 +1,4 @@
-// Original and mutated window sums side by side, each feeding the search for the smallest sum.
+// Original and mutated window sums side by side, from reset, on the same inputs.
 `include "nyk_defs.vh"
 
 module nyk_cpr_bps_window_miter (
@@ -31,10 +31,6 @@ module nyk_cpr_bps_window_miter (
   wire [PHASES*SUM_W-1:0] gate_sum;
   wire gold_window_valid;
   wire gate_window_valid;
-  wire [`NYK_CPR_INDEX_W-1:0] gold_estimate;
-  wire [`NYK_CPR_INDEX_W-1:0] gate_estimate;
-  wire gold_estimate_valid;
-  wire gate_estimate_valid;
 
   nyk_cpr_bps_window gold (
       .clk         (clk),
@@ -56,24 +52,6 @@ module nyk_cpr_bps_window_miter (
       .window_valid(gate_window_valid)
   );
 
-  nyk_cpr_bps_argmin gold_argmin (
-      .clk           (clk),
-      .rst           (rst),
-      .window_sum    (gold_sum),
-      .window_valid  (gold_window_valid),
-      .estimate      (gold_estimate),
-      .estimate_valid(gold_estimate_valid)
-  );
-
-  nyk_cpr_bps_argmin gate_argmin (
-      .clk           (clk),
-      .rst           (rst),
-      .window_sum    (gate_sum),
-      .window_valid  (gate_window_valid),
-      .estimate      (gate_estimate),
-      .estimate_valid(gate_estimate_valid)
-  );
-
   // RESET FIRST
   reg reset_seen = 1'b0;
   always @(posedge clk) if (rst) reset_seen <= 1'b1;
@@ -86,30 +64,34 @@ module nyk_cpr_bps_window_miter (
     else if (settled != 3'd7) settled <= settled + 3'd1;
   end
 
+  integer tap;
+  integer index;
+
   // OUTPUTS AGREE
+  // These are the assumptions of search_miter.sv on its inputs.
   always @(*) begin
     if (reset_seen) begin
-      assert (gold_estimate_valid == gate_estimate_valid);
-      if (settled != 3'd7) assert (!gold_estimate_valid);
-      else assert (gold_estimate == gate_estimate);
+      assert (gold_window_valid == gate_window_valid);
+      if (gold_window_valid) assert (settled == 3'd7);
+      for (index = 0; index < PHASES; index = index + 1) begin
+        if (settled >= 3'd3) begin
+          assert (gold_sum[index*SUM_W+:SUM_W] <= SUM_LIMIT);
+          assert (gate_sum[index*SUM_W+:SUM_W] == gold_sum[index*SUM_W+:SUM_W] + SUM_OFFSET);
+        end
+      end
     end
   end
 
   // STATE AGREES
-  integer tap;
-  integer index;
-  integer node;
   always @(*) begin
     if (reset_seen) begin
       assert (gold.valid_line_reg == gate.valid_line_reg);
       assert (gold.group_valid_reg == gate.group_valid_reg);
       assert (gold.half_valid_reg == gate.half_valid_reg);
       assert (gold.window_valid == gate.window_valid);
-      assert (gold_argmin.valid_line_reg == gate_argmin.valid_line_reg);
       if (settled == 3'd0) begin
         assert (gold.valid_line_reg == 0);
         assert (!gold.group_valid_reg && !gold.half_valid_reg && !gold.window_valid);
-        assert (gold_argmin.valid_line_reg == 0);
       end
       // A valid beat moves down the line no faster than the count
       for (tap = 1; tap < TAPS; tap = tap + 1) begin
@@ -118,8 +100,7 @@ module nyk_cpr_bps_window_miter (
           assert (settled >= ((tap < 7) ? tap : 7));
         end
       end
-      if (gold.group_valid_reg || gold.half_valid_reg || gold.window_valid ||
-          gold_argmin.valid_line_reg != 0) begin
+      if (gold.group_valid_reg || gold.half_valid_reg || gold.window_valid) begin
         assert (settled == 3'd7);
       end
 
@@ -134,20 +115,6 @@ module nyk_cpr_bps_window_miter (
         if (settled >= 3'd2) begin
           assert (gold.half_sum_reg[index] <= ((index % 2 == 1) ? LAST_HALF_LIMIT : HALF_LIMIT));
           assert (gate.half_sum_reg[index] == gold.half_sum_reg[index] + HALF_OFFSET);
-        end
-      end
-      for (index = 0; index < PHASES; index = index + 1) begin
-        if (settled >= 3'd3) begin
-          assert (gold_sum[index*SUM_W+:SUM_W] <= SUM_LIMIT);
-          assert (gate_sum[index*SUM_W+:SUM_W] == gold_sum[index*SUM_W+:SUM_W] + SUM_OFFSET);
-        end
-      end
-      for (node = 1; node < PHASES; node = node + 1) begin
-        if ((node >= 8 && settled >= 3'd4) || (node >= 4 && settled >= 3'd5) ||
-            (node >= 2 && settled >= 3'd6) || settled == 3'd7) begin
-          assert (gold_argmin.node_sum_reg[node] <= SUM_LIMIT);
-          assert (gate_argmin.node_sum_reg[node] == gold_argmin.node_sum_reg[node] + SUM_OFFSET);
-          assert (gold_argmin.node_index_reg[node] == gate_argmin.node_index_reg[node]);
         end
       end
     end
