@@ -20,7 +20,7 @@ while getopts j: option; do
 done
 shift $((OPTIND - 1))
 [[ $PARALLEL =~ ^[1-9][0-9]*$ ]] || usage
-MUTANTS="${*:-M12 M17 M18 M20 M21 M24 M29 M30 M37 M40 M48 M51 M53 M57 M58}"
+MUTANTS="${*:-$(cd "$HERE" && ls -d M*)}"
 
 # STAGING
 # Every mutant gets the original RTL as gold and a mutated copy as gate. The
@@ -32,9 +32,12 @@ stage() {
   cp -r "$ROOT/rtl" "$dir/rtl_gold"
   cp -r "$ROOT/rtl" "$dir/rtl_gate"
   cp "$HERE/$id"/* "$dir/"
-  # The buffer miters share one wrapper and the proofs' free-data RAM
+  # The buffer miters share one wrapper, and several miters the free-data RAM
   if grep -q buf_miter.sv "$HERE/$id"/*.sby 2>/dev/null; then
-    cp "$HERE/buf_miter/buf_miter.sv" "$ROOT/formal/ram_free.v" "$dir/"
+    cp "$HERE/buf_miter/buf_miter.sv" "$dir/"
+  fi
+  if grep -q ram_free.v "$HERE/$id"/*.sby 2>/dev/null; then
+    cp "$ROOT/formal/ram_free.v" "$dir/"
   fi
   python3 - "$ROOT/dv/mutants/mutants.csv" "$id" "$dir/rtl_gate" <<'PY' || return 1
 import csv, os, re, sys

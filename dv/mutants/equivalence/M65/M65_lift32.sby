@@ -14,4 +14,4 @@ setundef -undriven -anyseq
 rtl_gold
 rtl_gate
 miter.sv
-ram_free.v ../../../formal/ram_free.v
+ram_free.v

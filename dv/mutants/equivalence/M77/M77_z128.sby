@@ -21,5 +21,5 @@ setundef -undriven -anyseq
 [files]
 rtl_gold
 rtl_gate
-ram_free.v ../../../formal/ram_free.v
+ram_free.v
 miter.sv
