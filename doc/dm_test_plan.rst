@@ -260,6 +260,58 @@ Every case is a file ``dv/tests/cases/dm_<name>.json`` run by
        RX_ENABLE at 0, a reset at a cycle and one inside a frame on
        ``m_info``
      - Exactness, integrity
+   * - dm_mix_rx_kinds_z256, _z32
+     - Random receive traffic on fixed seeds, 120 bursts at LIFT 256 and 150 at
+       LIFT 32. Bursts end early, stop without ``tlast``, miss ``tlast``, carry
+       extra beats or have a gap, and whole frames carry weight errors, random
+       data or the uncorrectable flag. About one frame in eight is ignored with
+       RX_ENABLE at 0, the receiver's W is drawn afresh for about one in seven,
+       GUARD is 0 to 2, and resets fall inside received frames. Counter
+       snapshots follow the packets and frame ends. M73 and M90 are killed by
+       the LIFT 256 case.
+     - Exactness, integrity, receive latency, packets and cut frames
+   * - dm_mix_rx_abort_z256, _z64, _z32
+     - Fifteen ways for a burst not to give a packet, each at W = 0 and at a
+       shaped W and each followed by two whole frames of both kinds in both
+       orders, placed as close as the codec's spacing allows. The bursts end
+       early after one or two beats and around the end of the matcher blocks,
+       stop without ``tlast`` at the start, in the blocks and near the end,
+       miss ``tlast``, carry extra beats, have a gap at the start or around the
+       end of the blocks, or are ignored. M69 and M89 are killed by the LIFT 32
+       case.
+     - Exactness, receive latency, 120 packets
+   * - dm_mix_rx_edges_z256
+     - RX_COMPOSITION, or RX_ENABLE in every sixth frame, written on an exact
+       cycle so that the new value is held from one cycle before, at, one or
+       two cycles after a frame's first beat, at W = 0 and at shaped W with
+       GUARD 0 to 2. A frame whose first beat comes before the change is sent
+       at the W held before it. M89 and M90 are killed by this case.
+     - Exactness, receive latency
+   * - dm_mix_tx_issue_z256, _z32
+     - ``m_info_tready`` held low for 40 cycles while 1 to 6 or 8 beats, half a
+       frame or a whole frame remain, with TX_ENABLE pulsed at the start of the
+       window or three cycles later, so that the next frame begins in the other
+       buffer while they wait. The pairs of frames take every order of W = 0
+       and shaped W (37, or 3 at LIFT 32), and every second pair is followed by
+       a frame alone. The windows are placed from the block's present latency
+       from TX_ENABLE to the first beat on ``m_info``, so they must be placed
+       again if that latency changes. M72 and M86 are killed by the LIFT 32
+       case.
+     - Exactness, 45 frames transmitted
+   * - dm_mix_tx_random_z256, _z32
+     - Random transmit traffic on fixed seeds with TX_COMPOSITION written with
+       0 or one shaped W (1 at LIFT 256, 8 at LIFT 32), TX_ENABLE low for 3 to
+       600 cycles, ``m_info_tready`` low windows of 1 to 250 cycles, client
+       idle windows and gaps, and four resets, two of them inside a frame on
+       ``m_info``, each followed by a write of TX_COMPOSITION and a read of
+       STATUS in the first cycle after reset. M72 and M86 are killed by the
+       LIFT 256 case.
+     - Exactness
+   * - dm_mix_*
+     - The ten cases are written by ``dv/dm/mix_cases.py``. They were written
+       against the mutants M64, M65 and M77, which had survived the suite. All
+       three survive every one of them and are proved equivalent instead.
+     - Mutants
    * - dm_corner_blocks_w11, _w37, _w64
      - Every block of every frame in both directions takes the input of
        the fewest or of the most doublings, from the model's search
