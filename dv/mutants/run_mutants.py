@@ -144,7 +144,7 @@ def prove_one(mutant, timeout):
     if returncode is None:
         return "timeout", "proof did not finish"
     lines = [line for line in output.splitlines() if line.startswith(mutant + " ")]
-    if returncode != 0 or not lines or any(not line.endswith(" PASS") for line in lines):
+    if returncode != 0 or not lines or any(line.split()[2:3] != ["PASS"] for line in lines):
         return "fail", "\n".join(lines) or output[-400:]
     return "pass", "\n".join(lines)
 
@@ -238,7 +238,7 @@ def main():
             print(f"mutants {block}: {waived} rows waived, more than {WAIVED_PER_BLOCK}")
             unresolved += 1
         left = total - tally.get("killed", 0) - tally.get("proved equivalent", 0) - waived
-        print(f"mutants {block}: {total} rows, {tally.get('killed', 0)} killed, "
+        print(f"mutants {block}: {total} row{'s' if total != 1 else ''}, {tally.get('killed', 0)} killed, "
               f"{tally.get('proved equivalent', 0)} proved equivalent, {waived} waived, {left} unresolved")
     total = len(chosen)
     killed = sum(tally.get("killed", 0) for tally in counts.values())

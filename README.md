@@ -161,7 +161,7 @@ named:
 | Synthesized netlist in top-level cases, started from unknown values | every check passes and every control output is known after reset | all 23 cases of the block alone pass on the 87,461-cell netlist, bit-exact with the model | `make gatelevel-cpr` (`cpr_smoke` by default, the others through `CPR_GATE_CASES`) |
 | Line and branch coverage of `rtl/nyk_cpr*.v` | at least 90% each, every exclusion with its reason, every cover point hit | 100% of lines (244 of 244), 100% of branches (268 of 268), 42 lines excluded inside three constant functions that run only at elaboration, all 63 cover points and every checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Proofs | the fixed latency, the correction boundary, corrections only at expected or confirmed header positions, the window sum, counters and reset rules | 6 proofs, all unbounded (PDR or k-induction at depth 3 or 4) at small sizes, each property also an assertion in the bound checkers | `make formal` (`cpr_*`) |
-| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 19 killed, 7 proved equivalent, 1 waived (M49), 3 removed because synthesis cannot elaborate them; of the four rows in the changed files, M31, M54, M59 and M60, all killed again on the present RTL | `make mutants` (`--only` for the four) |
+| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 27 rows: 19 killed, 8 proved equivalent (3 of them only where they are read), none waived; 3 rows left the table because their faults do not build (`dv/mutants/README.rst`) | `make mutants` |
 
 ## Distribution matcher
 
@@ -231,7 +231,7 @@ named:
 | Estimator in shaped mode | within 0.3 dB over 6 to 16 dB, scale 0.7 to 1.4, every tested W | missed: worst single frame 0.60 to 2.26 dB at W = 28, 37 and 46 (known issues) | `make accuracy` |
 | Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | missed by 82 ps on the matcher lane's loop, which the start mark and the gap rule do not touch (73 ps before them, 67 ps best seen); 180,856 cells, 59,516 registers, 31,563 um2 | `make synth-dm` |
 | Line and branch coverage of `rtl/nyk_dm*.v` | at least 90% each, every exclusion with its reason, every cover point hit (at closure) | 99.3% of lines (150 of 151), 99.5% of branches (380 of 382), no exclusion; reported without a target, and the block's cover points are not defined yet | `make test COVERAGE_DATA=...`, `make coverage-report` |
-| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 23 killed, 2 removed because they do not build, 5 surviving and listed | `make mutants` |
+| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 28 rows: 24 killed, 4 proved equivalent (2 of them only where they are read), none waived; 2 rows left the table because their faults do not build (`dv/mutants/README.rst`) | `make mutants` |
 
 ## Layout
 
@@ -279,7 +279,7 @@ alongside (several proofs at a time). Other targets:
 | `make coverage-report` | the same report from the data of `make test COVERAGE_DATA=...` |
 | `make test-dm` | the distribution matcher's tests alone |
 | `make formal` | the SymbiYosys proofs (`doc/formal.rst`) |
-| `make mutants` | the mutants of the units whose own tests pass |
+| `make mutants` | every row of the mutant table against its test, and the equivalence proof of every row listed as proved, with the counts of each block (`dv/mutants/README.rst`) |
 | `make model` | the Murphi protocol models (outside CI, needs the Debian package rumur) |
 | `make accuracy` | decoder, estimator (standard and shaped), carrier-phase recovery and shaping-gain runs of the models (outside CI, about an hour) |
 | `make accuracy-est-frames` | the estimator model on 20,000 single frames at each of 32 points on the edges of the range, with the rate beyond 0.3 dB (outside CI, about 45 CPU minutes on three cores) |
@@ -341,7 +341,7 @@ of one `make test`.
 | Synthesized netlist at LIFT = 32 in top-level cases, started from unknown values | every trace check passes and every control output is known after reset | on the present RTL `top_smoke_loopback`, `top_reset`, `top_start_mark_restart`, `top_start_mark_random` and `top_framing` pass on the 174,206-cell netlist with every control output known after reset; the other LIFT = 32 cases were last run on the netlist of release 1.1 (all 39 passed, traces identical to the RTL's) | `make gatelevel` (two cases by default, the others through `GATE_CASES`) |
 | Line and branch coverage of the RTL, both sizes merged | at least 90% each, every cover point hit | 99.1% of lines (540 of 545), 99.4% of branches (851 of 856), shaped line order and start mark included, no exclusion, every cover point and checker cover property hit | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Proofs | every property proved | 12 proofs, all unbounded (k-induction or PDR) at LIFT = 32: buffer ownership, release order, release time and spacing, decoder scoreboard, write lanes and the last 7 cycles of the drain, the check engine's flag at all nine rates, line frame period, output sideband, register response, reset rules and counters | `make formal` |
-| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 22 killed, 8 proved equivalent at the ports that read them, none waived | `make mutants` |
+| Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 30 rows: 22 killed, 8 proved equivalent (3 of them only where they are read), none waived | `make mutants` |
 | Known failures excused only for the checks they list | any other failure of a listed test fails the suite | with deliberate test bugs in a copy of the tree (a model mismatch, an inverted assertion, a simulation and a runner time-out, a crash, an excused check that passes) the listed corner fails the suite each time, and without them it stays a known failure for its acquisition check | `make test` (`runner_known_failure_unit`, `runner_known_failure_planted`, `runner_known_failure_assertion`) |
 
 Release latency at each rate, target and measurement (`make test`):
@@ -396,7 +396,7 @@ whole once, which also times the paths between its units.
 | Codec: unit benches in shaped mode | The encoder's and the estimator's unit benches tie the shaping inputs to 0. Shaped mode is checked by the loop bench (`shape_loop_*`) and the top-level cases (`shaped_*`). |
 | Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
 | Distribution matcher: synthesis at 600 MHz | `make synth-dm` misses by 82 ps in the layout estimate (73 ps before the start mark and the receive gap rule, 67 ps at best over the attempts; the changed units meet alone, `nyk_dm_frame` +33 ps and `nyk_dm_deframe` +9 ps), on the matcher lane's loop (`d_ratio_reg` to `a_low_reg`), although each lane unit synthesized alone meets (matcher +20 ps, dematcher +6 ps). Two attempts were made in the lanes (the range multiply split over two stages and a carry-select index add) besides higher-effort runs. The input unit's `begin_weight` misses its output budget by 0.26 ps. |
-| Distribution matcher: surviving mutants | M64, M65, M77, M80 and M84 survive the block's tests and are listed in `dv/mutants/known_survivors.txt`, each with what was tried. None is proved equivalent yet, so the block has five survivors against at most two waived. |
+| Distribution matcher: issued marks | The argument behind the proof of mutant M65 shows that the issued marks of `nyk_dm_frame` never change what the unit does at any LIFT the product uses, because the output registers hold at most two beats and a buffer is sent before it is selected for reading again. The marks are therefore redundant logic. This was reasoned from the proof, not proved on its own. They were left in place, because removing them changes the RTL that the block's synthesis and proofs were run on. |
 | Distribution matcher: frames closer than the codec's spacing | The receive side relies on the codec's rule that frames end at least 200 cycles apart. Closer frames can overflow the deframer's block queue at LIFT 64 and below, or exceed the four result groups that the output unit tracks, and then results are given to the wrong frames until reset. The halves of a burst split by a short gap count as two frames, so such a burst (which the codec never sends) followed by a whole frame 200 cycles later gave that frame and the next wrong client bits without BAD at LIFT 256 (`doc/dm_architecture.rst`). A burst that stops, as at a codec reset, is safe (`dm_rx_cut`). |
 | Distribution matcher: reset alone at W >= 1 | After a reset of the block alone both compositions are 0 until firmware writes them. A client beat waiting across the reset is taken in the first cycle after it, so that frame is matched at W = 0 and leaves the far end flagged, and the rest of a receive burst cut by the reset is taken at W = 0, so the next frame starts a guard and GUARD frames leave flagged. Frames that arrive at W >= 1 while RX_COMPOSITION.W is still 0 are delivered unflagged with wrong client bits, because weights cannot be checked at W = 0. The system cases at W = 37 keep the client from holding a beat across the reset and write GUARD 0 in the first cycle after it (`dm_system_reset_tx_w37_*`, `doc/dm_test_plan.rst`). The specification gives no rule for this. |
 | Distribution matcher: guard length | GUARD must cover every frame in flight from end to end. Through the codec at 6/7, with the receiver set 400 cycles after the transmitter, five frames are in flight, which the reset value of 8 covers and 4 does not (`doc/dm_test_plan.rst`). |
@@ -413,4 +413,3 @@ whole once, which also times the paths between its units.
 | Carrier-phase recovery: acquisition during pull-in | With +-5 MHz from reset at 13.7 dB and 200 kHz the first candidate comes only at the fourth or fifth header, while the frequency loop pulls in, so `cpr_corner_200k_plus5` and `cpr_corner_200k_minus5` fail their acquisition check (allowed: two headers) and are listed as known failures for that check alone. Their simulation, the model comparison of every output beat, sideband and register access, and every other target check must pass, or the suite fails (`make test`). At 17 dB and 200 kHz the first valid control word comes in the first frame in all 500 runs of `make accuracy-cpr-freq`, yet only 28 runs acquire at that header and most at the third (the Acquisition row). At 100 kHz `cpr_freq_plus5` and `cpr_freq_minus5_step` acquire at the first or second header. |
 | Carrier-phase recovery: slips during pull-in | From +-5 MHz at 17 dB and 200 kHz, 6 of the 28 runs of `make accuracy-cpr-freq` that acquire at the first header lose the first frame with no slip mark. While the frequency loop pulls in, the phase of one or both polarizations falls behind by a whole turn, four quarter turns in the sense of the offset (two turns in one polarization of one run). A whole turn leaves the quadrant right, so the second header has nothing to correct. The frequency capture target counts this as an uncorrected slip and is missed. Frames before acquisition are not judged, and the bench's `cpr_freq_*` cases leave the first frame unjudged. |
 | Carrier-phase recovery: register block | `nyk_cpr_csr` repeats the AXI4-Lite handshake logic of the codec's `nyk_csr` instead of sharing one module with it. The codec's register block was left as released, because its proofs and mutant rows point at its lines. The block's testbench likewise repeats parts of the codec's. |
-| Carrier-phase recovery: mutant M49 | Waived: its extra loop pass writes past the end of an array, which the simulators drop, and neither equivalence frontend here finished a proof of it (`dv/mutants/known_survivors.txt`). |
