@@ -12,6 +12,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+DURATIONS = os.path.join(ROOT, "dv", "tests", "durations.txt")
+DEFAULT_DURATION = 60.0  # seconds, for a test with no recorded time
 VERILATOR_BENCHES = ("dv/scripts/run_top.py", "dv/unit/run_unit.py", "dv/unit/enc/run.py",
                      "dv/cpr/run_cpr.py", "dv/dm/unit/run.py", "dv/dm/unit/run_rx.py",
                      "dv/dm/loop/run.py", "dv/dm/run_dm.py")
@@ -148,6 +150,18 @@ def classify(code, timed_out, text, entry):
     return "KNOWN-FAIL", notes
 
 
+def load_durations():
+    durations = {}
+    if os.path.exists(DURATIONS):
+        with open(DURATIONS) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, seconds = line.split()
+                    durations[name] = float(seconds)
+    return durations
+
+
 def stop(proc):
     """Kill a test with its whole process group, so no simulator keeps running."""
     try:
@@ -189,7 +203,10 @@ def main():
     os.makedirs(log_dir, exist_ok=True)
     passed = failed = expected_fail = 0
     running = []
-    pending = list(tests)
+    # The longest tests start first, so that no long test is left to run
+    # alone at the end.
+    durations = load_durations()
+    pending = sorted(tests, key=lambda test: -durations.get(test[0], DEFAULT_DURATION))
 
     def launch(test):
         name, command, entry = test

@@ -268,7 +268,10 @@ which runs every registered test (`dv/tests/suite.d/*.txt`) and ends with a
 then `make test COVERAGE_DATA=build/coverage/data`, the same suite with the
 Verilator benches built with line and branch coverage so that one run serves
 both, then `make coverage-report` and `make mutants`, with `make formal`
-alongside (several proofs at a time). Other targets:
+alongside (one proof at a time). The runner starts the longest tests first,
+by the times in `dv/tests/durations.txt`, which
+`dv/scripts/record_durations.py` writes from the output of a CI run. Other
+targets:
 
 | Target | What it does |
 |---|---|
