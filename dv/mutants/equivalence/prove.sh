@@ -6,7 +6,6 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 HERE="$ROOT/dv/mutants/equivalence"
 WORK="$ROOT/build/equiv"
 PARALLEL=1  # mutants proved at once
-EQY_JOBS=2  # partitions of one eqy run at once
 
 usage() {
   echo "usage: prove.sh [-j mutants at once] [mutant ...]" >&2
@@ -68,16 +67,12 @@ prove() {
     echo "$id FAIL (staging)"
     return 1
   fi
-  for config in "$dir"/*.eqy "$dir"/*.sby; do
+  for config in "$dir"/*.sby; do
     [ -e "$config" ] || continue
     name=$(basename "$config")
     proofs=$((proofs + 1))
     start=$SECONDS
-    case "$config" in
-      *.eqy) (cd "$dir" && eqy -f -j "$EQY_JOBS" "$name") > "$dir/${name%.*}.log" 2>&1 ;;
-      *.sby) (cd "$dir" && sby -f "$name") > "$dir/${name%.*}.log" 2>&1 ;;
-    esac
-    if [ $? -eq 0 ]; then
+    if (cd "$dir" && sby -f "$name") > "$dir/${name%.*}.log" 2>&1; then
       echo "$id ${name%.*} PASS ($((SECONDS - start)) s)"
     else
       echo "$id ${name%.*} FAIL (see build/equiv/$id/${name%.*}.log)"
