@@ -409,9 +409,8 @@ def main():
     sizing = {key: getattr(args, key) for key in SIZING}
     block = args.lift // 2
 
-    tag = f"z{args.lift}_tx{sizing['tx_lanes']}x{sizing['tx_interleave']}_rx{sizing['rx_lanes']}x{sizing['rx_interleave']}"
-    if COVERAGE:
-        tag += "_cov"
+    sizing_tag = f"z{args.lift}_tx{sizing['tx_lanes']}x{sizing['tx_interleave']}_rx{sizing['rx_lanes']}x{sizing['rx_interleave']}"
+    tag = sizing_tag + ("_cov" if COVERAGE else "")
     build_folder = args.build or os.path.join(os.environ.get("NYK_BUILD_DIR", os.path.join(ROOT, "build")),
                                               "dm_unit", tag)
     build_folder = os.path.abspath(build_folder)
@@ -430,7 +429,7 @@ def main():
         command += [f"+reset_at={start}", f"+reset_length={stop - start}"]
     if COVERAGE:
         os.makedirs(COVERAGE, exist_ok=True)
-        data = f"dm_unit_{args.case}_z{args.lift}_s{args.seed}.dat"
+        data = f"dm_unit_{args.case}_{sizing_tag}_s{args.seed}.dat"
         command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, data)}")
     start = time.time()
     try:
