@@ -230,7 +230,7 @@ named:
 | Codec in shaped mode | every invariant, the latency, the throughput and the tests as in the standard order, four lost announcements included | H.c = 0 at every rate after the shaped order is undone; every rate, rate steps with three frames in decode, odd and even extension counts, four lost announcements and fill frames pass bit-exact with the model | `make test` (`model_shape`, `shaped_*`, `shape_loop_*`) |
 | Estimator in shaped mode | within 0.3 dB over 6 to 16 dB, scale 0.7 to 1.4, every tested W | missed: worst single frame 0.60 to 2.26 dB at W = 28, 37 and 46 (known issues) | `make accuracy` |
 | Clock at synthesis, 600 MHz, slow corner | at least 0 ps by the layout estimate | missed by 82 ps on the matcher lane's loop, which the start mark and the gap rule do not touch (73 ps before them, 67 ps best seen); 180,856 cells, 59,516 registers, 31,563 um2 | `make synth-dm` |
-| Line and branch coverage of `rtl/nyk_dm*.v` | at least 90% each, every exclusion with its reason, every cover point hit (at closure) | 99.3% of lines (150 of 151), 99.5% of branches (380 of 382), no exclusion; reported without a target, and the block's cover points are not defined yet | `make test COVERAGE_DATA=...`, `make coverage-report` |
+| Line and branch coverage of `rtl/nyk_dm*.v` | at least 90% each, every exclusion with its reason, every cover point hit (at closure) | 98.7% of lines (153 of 155), 99.2% of branches (383 of 386), no exclusion; reported without a target, and the block's cover points are not defined yet. The lane bench's spare delay stages, built at RX_INTERLEAVE 4 and 5, added lines; in that run the data of the RX_INTERLEAVE 5 case was overwritten by the other's, which is mended, so the shift between stages shows as missed | `make test COVERAGE_DATA=...`, `make coverage-report` |
 | Mutants (30 one-line faults, deliberate test bugs applied to copies) | all killed or proved, at most two waived | 28 rows: 24 killed, 4 proved equivalent (2 of them only where they are read), none waived; 2 rows left the table because their faults do not build (`dv/mutants/README.rst`) | `make mutants` |
 
 ## Layout
@@ -361,14 +361,14 @@ Release latency at each rate, target and measurement (`make test`):
 | 7 | 24/35 | 568 | 1,264 | 1,264 |
 | 8 | 2/3 | 584 | 1,296 | 1,296 |
 
-A clean clone of this submission ran `.ci/run` with an empty HOME in about
-71 minutes on 8 cores: `make lint` 24 s, `make elab` 2 s, `make test` with
-coverage builds 3,076 s (456 passed, 0 failed, the two known failures listed
-for their acquisition check), `make coverage-report` 12 s and `make mutants`
-1,162 s (85 rows of the three blocks: 64 killed, 21 survivors listed), one
-after the other. `make formal` ran alongside, one proof at a time, and all 18
-proofs passed (`check_flag` in 1,340 s). The half hour aimed at is not met
-(known issues).
+A clean clone ran `.ci/run` with an empty HOME in 49 minutes on 8 cores:
+`make lint` 26 s, `make elab` 2 s, `make test` with coverage builds 2,039 s
+(468 passed, 0 failed, the two known failures listed for their acquisition
+check), `make coverage-report` 8 s and `make mutants` 886 s (85 rows of the
+three blocks: 65 killed, 20 proved equivalent, none waived), one after the
+other. `make formal` ran alongside, one proof at a time, and all 18 proofs
+passed (`check_flag` in 1,292 s). The half hour aimed at is not met (known
+issues).
 
 The synthesis figure is an estimate (`doc/timing.rst`). The layout is made
 unit by unit at LIFT = 32 (`doc/layout.rst`), because the whole top at that
@@ -394,7 +394,7 @@ whole once, which also times the paths between its units.
 | Estimator frame-end filter | Legal traffic no longer brings two frame ends within 128 cycles, so the filter that ignores them is driven by the unit bench only (`est_close_ends`). |
 | Proof gaps | The decoder's drain after its deadline is proved only for its last 7 cycles, so the buffer proofs still assume `decode_done` by the check slot, which the decoder checker asserts in simulation (29 cycles). Not proved either: the data of the write lanes and the datapaths, the check engine's corrected-bit and sent-bit counts, the stamp given by `nyk_sync`, and the output pipeline after `release_start` (`doc/formal.rst`). |
 | Release spacing rule near its limit | The rule is driven only through a receiver that has lost the rate at LIFT = 32 and 64. No test closes a frame near the held frame's release time, which the checks treat as undecidable. |
-| CI run time | `.ci/run` takes about 71 minutes on 8 cores, against the half hour aimed at. One run of the suite with coverage builds replaced the two runs of release 1.1, but the suite has grown by the distribution matcher's tests (about 33 CPU minutes, two full-size codecs in its system bench) and the codec's shaped cases, and shared coverage builds of the codec keep several top-level cases waiting. On a machine with 2 cores it would take several times as long. |
+| CI run time | `.ci/run` takes about 49 minutes on 8 cores, against the half hour aimed at. The suite with coverage builds takes 34 minutes of it, although the longest tests now start first, and the mutant table 15 minutes, because every row builds its own testbench. The largest builds are the full-size codec benches with coverage and the distribution matcher's system bench, which holds two full-size codecs. On a machine with 2 cores it would take several times as long. |
 | Codec: layouts after the shaped line order | `nyk_enc` was laid out and proved equivalent again with the start mark. The layouts and equivalence runs of `nyk_sync`, `nyk_buf`, `nyk_est` and `nyk_csr` and `make unit-paths` have not been run again since the shaped line order changed them (`doc/timing.rst`, `doc/layout.rst`). |
 | Codec: unit benches in shaped mode | The encoder's and the estimator's unit benches tie the shaping inputs to 0. Shaped mode is checked by the loop bench (`shape_loop_*`) and the top-level cases (`shaped_*`). |
 | Distribution matcher: closure | The block's coverage is reported by `make coverage-report` but not yet held to the 90% target, and it has no proofs, no layout, no equivalence run and no netlist run yet. |
